@@ -1,0 +1,595 @@
+=============================
+Fribourg-LLC architecture
+=============================
+
+Fribourg-LLC is built from four identical cache slices and a ring of shared
+units around them. Each slice holds 512 KiB as 512 sets of 16 ways of 64-byte
+lines and owns a quarter of the line addresses. The shared units are the two
+AXI ingress units with their order trackers, a crossbar, the sketch engine,
+the stash engine, the maintenance controller, the memory interface and the
+register block. Everything runs on ``clk`` at 400 MHz and is reset by
+``rst_n``.
+
+This document is written for the designers of the block. What the block does
+at its ports is specified in *Fribourg-LLC interface*, which decides wherever
+the two differ.
+
+.. code-block:: text
+
+   s0_axi ─► ingress 0 ─ tracker 0 ─┐              ┌─ slice 0 ─┐
+   s1_axi ─► ingress 1 ─ tracker 1 ─┤              ├─ slice 1 ─┤
+   dig ────► sketch engine ─────────┼── crossbar ──┤           ├─ memory ─► m_axi
+   stash ──► stash engine ──────────┤              ├─ slice 2 ─┤  interface
+   apb ────► registers ─ maintenance┘              └─ slice 3 ─┘
+
+   each slice: op pool ─► tag pipeline ─► data stage ─► responses
+                              │   │            │
+                            MSHRs └ coalescing buffer, atomic unit
+                              │                │
+                              └── write-back buffer ──► memory interface
+
+Units
+=====
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 12 60
+
+   * - Module
+     - Instances
+     - Job
+   * - ``frb_axi_ingress``
+     - 2
+     - Skid buffers, burst split into line visits, atomic decode and checks,
+       slice hash, write-data gathering
+   * - ``frb_order_tracker``
+     - 2
+     - Read slots and response data RAM, write-response entries, AXI order
+       per ID
+   * - ``frb_xbar``
+     - 1
+     - Requests from five sources to four slices, responses back
+   * - ``frb_slice``
+     - 4
+     - One cache slice with the units below
+   * - ``frb_op_pool``
+     - 1 a slice
+     - Source channels, 24 op entries, write-data RAM, per-source FIFOs,
+       arbiter
+   * - ``frb_tag_pipe``
+     - 1 a slice
+     - Tag SRAM, PLRU RAM, hit and victim choice, hazards; the slice's
+       ordering point
+   * - ``frb_mshr``
+     - 1 a slice
+     - 16 miss entries, parked-op lists, replay, fill requests
+   * - ``frb_data_array``
+     - 1 a slice
+     - 32 macro pairs, their scheduler and the data stage; the only
+       source of the slice's responses
+   * - ``frb_atomic_unit``
+     - 1 a slice
+     - Lane ALU and the 8-line coalescing buffer
+   * - ``frb_wbb``
+     - 1 a slice
+     - 8-entry write-back buffer and its data RAM
+   * - ``frb_mem_if``
+     - 1
+     - Fills and write-backs of four slices onto ``m_axi``
+   * - ``frb_sketch``
+     - 1
+     - Epoch control, H3 hashing, row updates, per-slice sketch queues
+   * - ``frb_stash``
+     - 1
+     - Record framing, ring, producer and drop accounting
+   * - ``frb_maint``
+     - 1, with a walker a slice
+     - Clean, invalidate and zero by partition or range; sketch clear and
+       retire; ring zeroing
+   * - ``frb_regs``
+     - 1
+     - APB4 registers, event counters, interrupt
+   * - ``frb_ram_1p``, ``frb_ram_1r1w``
+     - many
+     - RAM wrappers that tile arrays onto the ASAP7 macros
+
+Shared types and constants live in ``frb_pkg``.
+
+Addresses
+=========
+
+The line address ``LA`` is ``addr[39:6]``. The slice is the XOR of the
+seventeen 2-bit groups of ``LA``, the set is ``LA[10:2]`` and the tag is
+``LA[33:11]``. ``LA[1:0]`` is rebuilt from the slice number and the other
+fields, so it is not stored. The four lines of an aligned 256-byte group go to
+four different slices in the same set, which the sketch bank layout relies on.
+
+The slice takes its number of sets as a parameter. The slice placed for layout
+has 64 sets (64 KiB) and a tag three bits wider.
+
+Operations
+==========
+
+The ingress units and engines turn every request into line operations, each
+addressed to one line in one slice.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 16 10 62
+
+   * - Op
+     - From
+     - Flits
+     - Action
+   * - READ
+     - ingress
+     - 1
+     - Return the whole line as two 256-bit beats
+   * - WRITE
+     - ingress
+     - 2
+     - Write the line under 64 byte strobes; FULL when every strobe is set
+   * - ATOMIC
+     - ingress
+     - 1
+     - ADD, SMAX or UMAX on 1, 2, 4 or 8 bytes; AtomicLoad returns the old
+       value
+   * - SKETCH
+     - sketch engine
+     - 1
+     - Add a 17-bit signed increment to one lane
+   * - STASH
+     - stash engine
+     - 2
+     - Write a whole line
+   * - MAINT
+     - walker
+     - 1
+     - CLEAN, INVALIDATE, CLEAN_INVALIDATE or ZERO on one line, or on one
+       way of one set for a partition
+   * - EPOCH
+     - sketch engine
+     - 1
+     - Marker that orders a bank retire behind the bank's updates
+
+Every op carries its partition. A READ, ATOMIC, SKETCH or partial WRITE that
+misses allocates a way and fills the line from memory. A FULL WRITE, STASH or
+ZERO that misses allocates without a memory read and needs no MSHR. A WRITE,
+ATOMIC, SKETCH, STASH or ZERO leaves the line DIRTY.
+
+Slice
+=====
+
+Op pool and arbitration
+-----------------------
+
+Each of the five sources (ingress 0 and 1, sketch, stash, maintenance) has a
+request channel into the op pool. The pool accepts at most one flit a cycle,
+round-robin over the channels, and takes a new op only when it has a free
+entry and the source's FIFO has room. An op holds its pool entry from its
+first flit until the data stage finishes it, so an op parked on an MSHR does
+not hold up later ops of its source.
+
+Write and stash data go into two 1R1W RAMs of 32 rows of 288 bits, one for
+each line half, with the pool index as the row. A row holds 256 data bits and
+32 strobes. The data stage reads both banks in one cycle and so gets the whole
+line and its 64 strobes at once.
+
+Each source has a FIFO of pool indices in arrival order, with a head (the
+oldest op not yet past T2) and an issue pointer. T0 takes the op at a
+source's issue pointer. When T2 retires an op, because it went to the data
+stage or parked, the op leaves its FIFO head. When T2 cancels an op, that op
+is its source's head. The issue pointer returns to the head at that clock
+edge, and the tag pipeline kills the source's younger ops in T0 and T1, so
+they are issued again in order.
+
+A cancel names the resource that was missing, an MSHR or a write-back entry.
+The source is blocked at the arbiter until that kind of resource frees, and a
+free in the cycle of the cancel leaves it unblocked. The arbiter gives MSHR
+replays first call, then goes round-robin over the sources that have an op
+and are not blocked. Maintenance gets at least one slot in 16 cycles while it
+has work and is not blocked. Nothing issues before ``top_slc_issue_en``.
+
+Tag pipeline
+------------
+
+The tag SRAM is single-ported. A set holds 16 entries of {tag, state, owner
+partition} in 448 bits of two 256x256 macros. The state is INVALID, CLEAN or
+DIRTY. A line whose fill is in flight is installed in the tags at allocation
+and marked pending by its MSHR, not by the tag state. The PLRU state, 15 bits
+a set, lives in a 1R1W RAM of 128 words of 64 bits with a bit mask, four sets
+a word.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Stage
+     - Work
+   * - T0
+     - Arbitrate; read the tag SRAM and the PLRU RAM
+   * - T1
+     - Compare 16 ways; pending ways of the set from the MSHRs;
+       coalescing-buffer match; bypass from T2
+   * - T2
+     - Decide hit, merge, allocate, error completion or cancel; write tags
+       and PLRU; hand the op to the data stage. This is the slice's ordering
+       point.
+
+One op enters a cycle. A tag write in T2 takes the port from the T0 read of
+that cycle, which costs one bubble. Tags are written only for an allocation,
+the first write to a CLEAN line, a maintenance state change, and the
+invalidation after a failed fill. A hit on a DIRTY line writes nothing.
+
+When T1 and T2 hold the same set, T1 takes from T2 the set contents being
+written, the PLRU bits, the way just made pending, an MSHR just freed and the
+coalescing-buffer change. The PLRU read in T0 gets the same bypass. T2 checks
+the pending ways again against the live MSHR valid bits. No op decides on a
+stale set this way, and two misses in one set never pick the same way.
+
+When the data stage cannot take an op, T0 to T2 hold as a whole. The tag SRAM
+is not read again while held. "T2 never stalls" means that T2 never waits for
+an MSHR, a way or a write-back entry: it cancels instead. A hold caused by the
+data stage is allowed, because the data stage always drains.
+
+Victim choice
+-------------
+
+The allowed ways are the partition's current mask less the ways that have a
+pending fill. T2 takes the lowest invalid allowed way if there is one, and
+otherwise walks the PLRU tree, turning at each node toward a subtree that holds
+an allowed way. Hits are found in every way, whatever the masks, so a mask
+change only steers later allocations. A hit or an allocation updates the PLRU
+bits of its way.
+
+T2 outcomes
+-----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Outcome
+     - When and what
+   * - Hit
+     - Line resident, no fill pending. The op goes to the data stage.
+   * - Merge
+     - Line pending. The op is appended to its MSHR's parked list. A MAINT
+       op is cancelled instead and waits for an MSHR to free.
+   * - Allocate with fill
+     - Miss of a READ, ATOMIC, SKETCH or partial WRITE. Takes an MSHR and a
+       victim way and installs the tag. The op itself is parked first on the
+       new MSHR, so every list holds at least one op until its last replay. A
+       victim-only dop goes to the data stage to read out a dirty victim.
+   * - Allocate without fill
+     - Miss of a FULL WRITE, STASH or ZERO. Takes a victim way that is not
+       pending and no MSHR. The op goes to the data stage, which reads out a
+       dirty victim before writing the new line.
+   * - Error completion
+     - Miss in a partition with an empty mask. The op goes to the data stage
+       to be answered with SLVERR.
+   * - Cancel
+     - No free MSHR, every allowed way pending, a dirty victim or a CLEAN
+       without a free write-back entry, or a MAINT op on a pending line.
+       Replays never allocate, so they are never cancelled.
+
+Data stage and data array
+-------------------------
+
+The data array is 32 pairs of 256x256 single-port macros. A pair is selected
+by ``{way, set[0]}`` and holds 256 lines, one half in each macro at row
+``set >> 1``. Two accesses to different pairs run in the same cycle. The
+scheduler serves fill beats first and the op in the data stage second, so the
+op waits only when a fill beat holds its pair. A fill beat is a whole half, so
+it is written straight into its macro. A partial write within a half reads the
+half, merges the strobed bytes and writes it back, because the macros have no
+byte mask.
+
+The data stage takes one ``dop_t`` a cycle from T2. In its first cycle it
+reads the macros and the pool's write data, and in the second it merges,
+writes, sends a line to the write-back buffer and queues the response. Every
+op that leaves T2 without parking or cancelling passes through it, including
+error completions, EPOCH markers and MAINT ops, so the data stage is the only
+source of the slice's responses and the only place where a pool entry is
+freed. A victim-only dop, whose op is parked, produces no response and frees
+no entry.
+
+Coalescing buffer and atomic unit
+---------------------------------
+
+The coalescing buffer holds eight lines in flops, each with its set and way,
+and owns the data of those lines. Every op on a buffered line is served from
+the buffer: ATOMIC and SKETCH update it, READ returns it, WRITE, STASH and
+ZERO overwrite it, CLEAN copies it to the write-back buffer, INVALIDATE drops
+it, and an eviction takes the line's data from the buffer and frees the entry.
+
+An ATOMIC or SKETCH on a hit that is not buffered takes the least recently
+used entry. In its own data stage it writes the displaced line back to its set
+and way and reads the new line, in one cycle unless both fall in one macro
+pair. The displaced line is therefore back in the array before any younger op
+reaches the data stage, and the T2-to-T1 bypass carries the buffer change to
+the op behind. A uniform stream costs one line read and one line write per
+update. A hot line costs one of each per residence.
+
+The ALU works on one 64-bit word with lanes of 8, 16 or 32 bits. It adds with
+wrap, unsigned saturation or signed saturation, and computes SMAX and UMAX,
+lane by lane with no carry between lanes. A sketch increment is 17 bits
+signed. The ALU adds it to the lane value extended to full precision and
+saturates only the sum, or takes the sum modulo the lane size in wrap mode. It
+never clamps the increment first. The unit takes one op a cycle, including
+back-to-back ops on one word, through a result bypass.
+
+MSHRs
+-----
+
+Each of the 16 MSHRs holds a line address, its set and way, a fill state and
+the head, tail and count of its parked list. The next pointers live in a
+table indexed by pool entry. The MSHR sends its read only after the data stage
+has read out its victim, and only while no write-back entry of the slice holds
+the same line, because AXI does not order a read behind an earlier write.
+Fill beats of different MSHRs may interleave, and each beat is written to the
+data array as it arrives. After the second beat is written, the
+parked ops replay in arrival order ahead of new ops. Ops that reach T2 for the
+line while replays are in flight join the tail. The MSHR frees when the replay
+of its last op passes T2.
+
+When a fill returns an error, the line is not installed. Each parked op
+replays with the error flag and completes with SLVERR without changing
+anything, except a STASH, which writes its whole line and makes the way valid
+and DIRTY. The replay of the last op writes the way INVALID before the MSHR
+frees, unless a STASH made it valid. The next access to the line misses and
+reads memory again.
+
+Write-back buffer
+-----------------
+
+The write-back buffer has eight entries. Its data sits in a 1R1W RAM of 16
+rows of 256 bits, two rows an entry. An entry holds the line address, sends
+its AW only when no older entry holds the same line, sends its two W beats
+after the AW, and is freed by its B. A B with an error is counted and the data
+is dropped. The buffer reports which entries are in use, for the maintenance
+completion rule.
+
+Memory interface
+================
+
+``frb_mem_if`` arbitrates round-robin over the slices, separately for reads
+and writes, and sends the W beats of each write right after its AW. Read IDs
+are {slice, MSHR} and write IDs are {0, slice, entry}, and no ID is reused
+before its response returns, so memory may answer in any order. Responses are
+routed by ID, and ``RREADY`` and ``BREADY`` stay high out of reset because the
+slices always accept. The four slices share 32 bytes a cycle in each
+direction, 12.8 GB/s each way at 400 MHz.
+
+Ingress and order tracking
+==========================
+
+An ingress unit splits every AXI burst into line visits. A visit is a run of
+consecutive beats in one line, so a WRAP burst that comes back to its first
+line visits it twice. The unit gathers the W beats of a write visit into one
+line image with 64 strobes, accepts W beats before their AW, and sends each
+visit to its slice as one op. Atomics are decoded and checked here, and a
+refused request gets its error response without reaching a slice.
+
+Each read visit takes one of 32 read slots. A slot records its ID, beats,
+start offset, size, burst, wrap mask and the slot it waits for, the youngest
+older slot of the same ID. Slices write response beats into the slot's rows of
+a 64 x 256 1R1W data RAM, so a slice never waits for a port's ordering and no
+two slices can block each other. The R side sends beats from the oldest ready
+slot that waits for nobody, and bypasses the RAM when that slot is first in
+line. Write bursts take one of 16 write entries, which count their visit
+acknowledgements and send B in AW order per ID. An AtomicLoad takes a read slot
+and a write entry, and its R beat carries ``AWID``.
+
+The crossbar routes requests combinationally to ``[slice][source]`` channels
+and returns responses to their five destinations round-robin. Every
+destination always accepts.
+
+Sketch engine
+=============
+
+The engine hashes one digest a cycle and pushes one update into each slice's
+sketch queue, and it accepts a digest only when all four queues have room. The
+active slot's H3 matrices and sign seeds sit in flops. The seeds of both slots
+are also held in a 64 x 64 register file written through APB, and a swap
+copies the new slot's seeds from it into the flops while the digest port is
+held.
+
+Row r of a bank always lies in slice r: counter c of every row is in the same
+aligned 256-byte group, and row r takes the line of the group that maps to
+slice r. Every digest thus loads the four slices alike, whatever the flow mix.
+
+At a swap, the active slot becomes RETIRING and an EPOCH marker goes through
+every slice's sketch queue and tag pipeline behind the epoch's last update.
+Once the marker has passed T2 in a slice, every older update there has been
+applied or parked ahead of any later op on its line, and the slice's walker
+may start the retire. The retire is a CLEAN_INVALIDATE by range over the bank.
+Clearing, a ZERO by range, happens when a slot is armed, so a retired epoch's
+counters stay in memory at their own base.
+
+Stash engine
+============
+
+The engine frames the stream into 128-byte records of four beats, padding a
+short packet with zero beats and cutting a long one at four. At a record's
+first beat it drops the record when the ring is disabled or full, and
+otherwise sends the record's two lines to their slices as STASH ops as the
+beats arrive. The producer pointer advances in record order when both lines of
+a record have been acknowledged.
+
+When software enables the ring, the engine asks the maintenance controller to
+ZERO the ring's range in its partition and holds ``stash_tready`` low until
+that is done. Every ring line is then resident and DIRTY before the first
+record, so a STASH hits, writes no tag and costs no bubble from the first
+record on.
+
+Maintenance
+===========
+
+The controller runs one command at a time, in arrival order, from four
+origins: software, a slot clear, a slot retire and a ring zeroing. Each slice
+has a walker that issues the command's MAINT ops into its slice's maintenance
+channel. In range scope a walker steps through every line address of the
+range and issues an op for each line that its slice owns. In partition scope
+it issues one op for each set and way, which acts only when the way is valid
+and owned by the partition. Maintenance ops meet the coalescing buffer like
+any other op, and one that meets a pending line is cancelled and re-issued.
+
+A command completes when every walker has finished and every write-back entry
+that was in use in a slice when that slice's walker finished has received its
+B. That includes entries filled by ordinary evictions, because an eviction just
+ahead of the walker leaves the line's only copy in the write-back buffer.
+
+Reset walk
+==========
+
+After reset each slice walks its sets, one a cycle, writing INVALID tags and
+clearing the PLRU RAM, and then raises ``slc_top_init_done``. The top level
+ANDs the four and registers the result into ``top_slc_issue_en``,
+``top_ing_ready_en`` and ``top_regs_init_done``. Until then the AXI and
+stream ports keep their ready signals low and no slice issues from any source.
+APB is served at once, and a command written during the walk waits for it.
+
+RAMs
+====
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 22 16 32
+
+   * - Array
+     - Shape
+     - Wrapper
+     - Per
+   * - Data
+     - 64 x 256x256
+     - 1p
+     - slice
+   * - Tags
+     - 512 sets x 448 bits in 4 x 256x256
+     - 1p
+     - slice
+   * - PLRU
+     - 128 x 64, bit mask
+     - 1r1w
+     - slice
+   * - Write data and strobes
+     - 2 x 32 x 288
+     - 1r1w
+     - slice
+   * - Write-back data
+     - 16 x 256
+     - 1r1w
+     - slice
+   * - Read response data
+     - 64 x 256
+     - 1r1w
+     - order tracker
+   * - Sketch seeds
+     - 64 x 64
+     - 1r1w
+     - block
+
+Budgets
+=======
+
+Read hit latency
+----------------
+
+The limit is 14 cycles from the AR handshake to the first R beat with the
+cache idle. The planned path takes ten.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Cycle
+     - Step
+   * - 1
+     - AR in the ingress input register
+   * - 2
+     - Split, slice hash, read slot, request to the slice
+   * - 3
+     - Source FIFO and arbiter
+   * - 4 to 6
+     - T0, T1, T2
+   * - 7
+     - Macro read
+   * - 8
+     - Data out, response to the order tracker
+   * - 9
+     - Slot write, with bypass to R when the slot is first in line
+   * - 10
+     - ``RVALID``
+
+Throughput
+----------
+
+A slice's tag pipeline takes one op a cycle, and every digest loads the four
+slices equally. On uniform resident counters each update costs one line read
+and one line write in the data array, in one cycle on different pairs. On the
+Zipf 1.1 mix most updates hit the coalescing buffer, so 0.8 updates a cycle
+needs the pipeline to run with few bubbles. The stash stream adds one STASH
+op a slice every eight cycles, for 0.925 ops a cycle beside Zipf at 0.8, and
+the ring's zeroing at enable keeps those ops free of tag writes.
+
+Memory bandwidth
+----------------
+
+The 64 MSHRs are each held about 109 cycles on a 100-cycle memory, which
+covers about 15 GB/s. The 256-bit read channel caps fills at 12.8 GB/s, and
+that is the block's fill bandwidth.
+
+Flops
+-----
+
+The limit is 12,000 flops a slice outside the macros, read both as each slice
+instance and as the whole block divided by four. ``make synth`` reports both.
+The estimates are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 70 30
+
+   * - Where
+     - Estimate
+   * - Coalescing buffer, 8 x (512 data + set, way, state)
+     - 4,250
+   * - Tag pipeline, with the 448-bit set held for the tag write
+     - 850
+   * - Data path registers
+     - 900
+   * - MSHRs
+     - 800
+   * - Op pool, 24 entries, strobes and late fields in RAM
+     - 1,200
+   * - Write-back buffer, sketch queue, walker, memory skids, control
+     - 1,650
+   * - Slice total
+     - 9,650
+   * - Shared units, per slice
+     - 2,000
+
+Departures from the first plan
+==============================
+
+The design differs from its first plan in these points:
+
+* The write-data RAM is two banks of 32 x 288, one for each line half, so the
+  data stage reads a whole line and its strobes in one cycle.
+* The op that allocates an MSHR is parked first on it, so every parked list is
+  non-empty until its last replay.
+* The data stage is the slice's only response source, including error
+  completions and markers.
+* A sketch increment is added at full precision and only the sum is
+  saturated, where the plan clamped the increment first.
+* A maintenance command waits for every write-back entry that was in use when
+  a walker finished, not only for the write-backs the command caused.
+* After a failed fill the last replay invalidates the way, and a parked STASH
+  still writes its line.
+* Enabling the ring zeroes its range first, so the stash and sketch targets
+  hold from the first record rather than after the first lap.
+
+The slice's message protocol and its pipeline were model-checked before the
+RTL was written. *Fribourg-LLC protocol models* gives their scope, results and
+the rules they settled.

@@ -1,0 +1,219 @@
+==============================
+Fribourg-LLC design review
+==============================
+
+The plan of the block was reviewed before design work began, by reviewers who
+had only the requirements and the plan. They worked concrete cases through it,
+recomputed its budgets, and reported each fault with the case that shows it.
+A second pass over the fixed plan found five more cases, listed as A to E. The
+table keeps every finding with its fix and the test or run that covers it.
+*Fribourg-LLC architecture* describes the design with all fixes applied.
+
+A row marked "not yet covered" names the test that is meant to cover it, which
+does not exist yet. ``dv/top`` is the top-level testbench and ``dv/slice`` the
+slice testbench.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 27 25
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - An update displaces coalescing-buffer line Y in favour of line P.
+       Y's write to the array waits at the lowest priority and outside the
+       buffer's compare, so a READ, ATOMIC, eviction or retire of Y in that
+       window reads the stale array copy. Updates are lost or stale data is
+       returned.
+     - high
+     - The displacing op writes Y back in its own data stage, before any
+       younger op gets there, in the same cycle as its read of P unless both
+       use one macro pair. The T2-to-T1 bypass carries the buffer change.
+     - ``dv/slice``: buffer full, update to a new line followed at once by a
+       READ, an ATOMIC and a CLEAN_INVALIDATE of the displaced line; random
+       atomics over more lines than the buffer holds. Not yet covered.
+   * - 2
+     - A CLEAN puts version 1 of line X in write-back entry 0. A core writes
+       version 2 and a miss evicts X into entry 1. Memory finishes entry 1
+       first, and ends with version 1.
+     - high
+     - An entry sends its AW only when no older entry holds the same line.
+     - ``dv/top`` and ``dv/slice``: memory that answers writes out of order;
+       one line written, evicted, written and evicted again so that two
+       entries hold it; read back. Not yet covered.
+   * - 3
+     - ZERO left lines CLEAN. A cleared counter line that no update touched
+       is dropped at retire without a write-back, so memory keeps an older
+       epoch's counts. A clean zero line evicted mid-epoch is refilled with
+       old counts.
+     - high
+     - ZERO leaves the line DIRTY, on a hit or a miss, in both scopes.
+     - ``dv/top``: epoch with a sparse flow set, untouched counters checked
+       zero in memory after the flush; ZERO, eviction, read. Not yet covered.
+   * - 4
+     - A WRAP read of four 32-byte beats from offset 32 of a 128-byte region
+       goes to line A, then B, then A again. One slot per line either
+       reorders the beats or hangs.
+     - high
+     - Bursts are split into line visits, runs of consecutive beats in one
+       line, each with its own op and slot.
+     - ``dv/top``: WRAP and narrow bursts of every length that cross lines,
+       and random bursts against the model. Not yet covered.
+   * - 5
+     - An INVALIDATE parks on a pending line ahead of an ATOMIC. At replay it
+       drops the line and the ATOMIC misses: a second MSHR for one line, a
+       livelock, or two parked writes reordered.
+     - high
+     - A maintenance op that meets a pending line is cancelled and re-issued,
+       never parked.
+     - ``dv/slice``: read miss, then an INVALIDATE and two writes of one
+       source to the line before the fill returns. Not yet covered.
+   * - 6
+     - A sketch increment of 17 bits packed into a narrow lane: in a 16-bit
+       signed saturating lane +40,000 becomes -25,536, and in an 8-bit
+       unsigned lane 1,500 becomes 220 instead of 255.
+     - medium
+     - Superseded by row A: the whole increment is added at full precision
+       and only the sum is saturated or wrapped.
+     - ``dv/top``: sketch updates with large byte counts in every lane mode,
+       next to a lane still counting. Not yet covered.
+   * - 7
+     - A miss sends its read at once while its dirty victim waits behind fill
+       beats for a data-array read. A short-latency fill overwrites the
+       victim before it is read out.
+     - medium
+     - The MSHR sends its read only after the data stage has read out its
+       victim.
+     - ``dv/slice`` and ``dv/top``: memory with short random latency and
+       eviction-heavy traffic. Not yet covered.
+   * - 8
+     - The ring-full test is an equality. A consumer pointer written behind
+       its current value makes the difference exceed the ring size, and the
+       ring overwrites unread records without counting a drop.
+     - medium
+     - A consumer write outside the range from the current consumer pointer
+       to the producer pointer is refused with PSLVERR.
+     - ``dv/top``: stale and future consumer values written, then the ring
+       filled. Not yet covered.
+   * - 9
+     - Two back-to-back misses in one set of a two-way partition, one way
+       already pending, both choose the free way, because T1 does not see
+       the way that T2 has just made pending.
+     - medium
+     - The T2-to-T1 bypass also carries the newly pending way, and T2
+       re-checks pending ways against the live MSHRs.
+     - ``dv/slice`` and ``dv/top``: two misses to one set on a two-way
+       partition with one way pending; checkers for one MSHR per line and
+       one way per line. Not yet covered.
+   * - 10
+     - APB answers during the reset walk, so a maintenance start or a slot
+       arm could issue ops against tags not yet initialized.
+     - low
+     - No slice issues from any source until every slice has finished its
+       walk. Commands written meanwhile wait.
+     - ``dv/top``: a maintenance command and an arm written in the first
+       cycles after reset. Not yet covered.
+   * - 11
+     - Under Zipf 1.1 the hottest flow carries about 10% of digests. Its four
+       rows land unevenly on the slices, so the busiest slice holds the
+       digest rate under 0.8, and lower still with the stash running.
+     - high
+     - Row r of a bank always lies in slice r, so every digest sends one
+       update to each slice.
+     - ``dv/top``: throughput for uniform and Zipf 1.1 mixes, alone and with
+       the stash stream at full rate. Not yet covered.
+   * - 12
+     - Eight write-back entries held about 105 cycles each drain 0.076 lines a
+       cycle a slice. A retire of 256 dirty lines a slice stalls T2 on every
+       walker op, and sketch updates fall to about 0.08 a cycle for
+       thousands of cycles.
+     - high
+     - T2 never waits for a resource. An op that lacks a write-back entry, an
+       MSHR or a free way is cancelled and its source blocked until the
+       resource frees. Partition scope issues one op per way.
+     - ``dv/top``: throughput across a swap with a full bank retiring,
+       measuring the new bank's update rate. Not yet covered.
+   * - 13
+     - The op pool's 800 flops allow 33 bits an entry, but its fields need
+       about 67 and the strobes 64 more. The block ends near 12,300 to 13,800
+       flops a slice.
+     - high
+     - Strobes and fields used after T2 go in RAM. Only the active slot's
+       seeds stay in flops, and the other slot's are copied from a register
+       file at the swap.
+     - ``make synth`` flop report, per slice and for the block divided by
+       four. Not yet run.
+   * - 14
+     - With every MSHR busy, a cancelled ingress op re-issues on every
+       round-robin turn for about 100 cycles and halves the sketch rate.
+     - medium
+     - A cancelled op's source is blocked at the arbiter until the resource
+       it lacked frees.
+     - ``dv/top``: throughput with miss-heavy AXI traffic beside sketch
+       updates. Not yet covered.
+   * - 15
+     - The 16 GB/s figure assumed MSHRs held 100 cycles. They are held about
+       109, which covers about 15 GB/s, and the 256-bit read channel caps
+       fills at 12.8 GB/s.
+     - low
+     - The figures are corrected. The read-channel cap follows from the
+       required port width and is stated in *Fribourg-LLC architecture*.
+     - ``dv/top``: fill bandwidth with a streaming miss test. Not yet
+       covered.
+   * - A
+     - The plan clamped a sketch increment to the lane before adding. In a
+       16-bit signed saturating lane holding -10,000, +40,000 is clamped to
+       +32,767 and gives 22,767 instead of 30,000.
+     - high
+     - The increment is added in full to the lane value extended to full
+       precision, and only the sum is saturated, or taken modulo the lane
+       size in wrap mode.
+     - ``dv/top``: the arithmetic examples of *Fribourg-LLC interface*,
+       section Atomic and sketch arithmetic, in every lane mode. Not yet
+       covered.
+   * - B
+     - A maintenance command waited only for the write-backs it caused. An
+       eviction just ahead of a walker leaves the only copy of a dirty line
+       in the write-back buffer, the walker finds the line missing, and the
+       command or retire completes before memory has the data.
+     - high
+     - A command completes only after every write-back entry that was in use
+       in a slice when that slice's walk ended has its response, whatever
+       caused it.
+     - ``dv/top``: retire while a conflicting partition evicts bank lines,
+       with slow write responses; memory checked at once after
+       ``SLOT_IDLE``. Not yet covered.
+   * - C
+     - After a failed fill the line stayed installed in the tags. When the
+       MSHR freed, the next read hit and returned the error beats' data with
+       OKAY.
+     - high
+     - Every parked op completes with SLVERR and changes nothing, and the
+       last replay makes the way INVALID before the MSHR frees, so the next
+       access misses again.
+     - ``dv/slice`` and ``dv/top``: injected read error with several parked
+       ops, then a read of the same line. Not yet covered.
+   * - D
+     - A ring enabled on a partition with an empty mask dropped its lines one
+       by one, so a record could be half written while the producer pointer
+       moved on. A STASH parked behind a read whose fill failed was dropped
+       under the failed-fill rule, and its record was lost.
+     - high
+     - A write that leaves an enabled ring's partition with an empty mask, or
+       enables a ring on one, is refused with PSLVERR. A STASH parked on a
+       failed fill still writes and validates its whole line.
+     - ``dv/top``: register test of the refused writes; ``dv/slice``: STASH
+       parked behind a failing read. Not yet covered.
+   * - E
+     - On the ring's first lap every STASH missed and wrote its tag, which
+       costs a bubble each. The plan measured the stash and sketch targets
+       only after the first lap, which the requirements do not allow.
+     - medium
+     - Enabling the ring zeroes its range first, with ``stash_tready`` low,
+       so stash lines hit DIRTY lines from the first record, and the targets
+       are measured from the first record.
+     - ``dv/top``: stash at full rate beside Zipf 1.1 updates from the first
+       record, with no drops. Not yet covered.
