@@ -1,23 +1,24 @@
 // Synchronous FIFO in flops
 
 module frb_fifo #(
-  parameter type T = logic,
-  parameter int DEPTH = 2,
-  localparam int CW = $clog2(DEPTH + 1),
-  localparam int PW = (DEPTH > 1) ? $clog2(DEPTH) : 1
+    parameter type T = logic,
+    parameter int DEPTH = 2,
+    localparam int CW = $clog2(DEPTH + 1),
+    localparam int PW = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
-  input  logic          clk,
-  input  logic          rst_n,
-  input  logic          push_valid,
-  output logic          push_ready,
-  input  T              push_data,
-  output logic          pop_valid,
-  input  logic          pop_ready,
-  output T              pop_data,
-  output logic [CW-1:0] count
+    input  logic          clk,
+    input  logic          rst_n,
+    input  logic          push_valid,
+    output logic          push_ready,
+    input  T              push_data,
+    output logic          pop_valid,
+    input  logic          pop_ready,
+    output T              pop_data,
+    output logic [CW-1:0] count
 );
 
-  T              mem_q[DEPTH];
+  // Size the store to the pointer range so no index can fall outside it
+  T              mem_q     [2**PW];
   logic [PW-1:0] wr_ptr_q;
   logic [PW-1:0] rd_ptr_q;
   logic [CW-1:0] count_q;

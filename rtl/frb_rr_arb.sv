@@ -1,13 +1,13 @@
 // Round-robin arbiter
 
 module frb_rr_arb #(
-  parameter int N = 4
+    parameter int N = 4
 ) (
-  input  logic         clk,
-  input  logic         rst_n,
-  input  logic [N-1:0] req,
-  input  logic         advance,
-  output logic [N-1:0] grant
+    input  logic         clk,
+    input  logic         rst_n,
+    input  logic [N-1:0] req,
+    input  logic         advance,
+    output logic [N-1:0] grant
 );
 
   logic [N-1:0] mask_q;

@@ -1,0 +1,178 @@
+// AXI ingress checker
+
+// Reset is sampled by the assertions as well as by the flops
+/* verilator lint_off SYNCASYNCNET */
+
+module frb_axi_ingress_chk
+  import frb_pkg::*;
+(
+    /* verilator lint_off UNUSEDSIGNAL */  // only some fields of each struct are checked
+    input logic                     clk,
+    input logic                     rst_n,
+    input logic                     top_ing_ready_en,
+    input logic                     axi_ing_aw_valid,
+    input logic                     ing_axi_aw_ready,
+    input axi_aw_t                  axi_ing_aw,
+    input logic                     axi_ing_w_valid,
+    input logic                     ing_axi_w_ready,
+    input axi_w_t                   axi_ing_w,
+    input logic                     axi_ing_ar_valid,
+    input logic                     ing_axi_ar_ready,
+    input axi_ar_t                  axi_ing_ar,
+    input logic                     ing_trk_rd_valid,
+    input logic                     trk_ing_rd_ready,
+    input logic      [RD_TAG_W-1:0] trk_ing_rd_slot,
+    input rd_visit_t                ing_trk_rd,
+    input logic                     ing_trk_wr_valid,
+    input logic                     trk_ing_wr_ready,
+    input logic      [WR_TAG_W-1:0] trk_ing_wr_entry,
+    input logic                     ing_trk_wvisit_valid,
+    input wr_visit_t                ing_trk_wvisit,
+    input logic                     ing_xbar_req_valid,
+    input logic                     xbar_ing_req_ready,
+    input logic      [ SLICE_W-1:0] ing_xbar_req_slice,
+    input req_flit_t                ing_xbar_req_flit,
+    input logic                     skid_w_pop,
+    input logic                     skid_w_last,
+    input logic                     burst_last_beat
+    /* verilator lint_on UNUSEDSIGNAL */
+);
+
+  logic                     req_fire;
+  logic                     second_due_q;
+  op_hdr_t                  first_hdr_q;
+  logic    [WR_ENTRIES-1:0] entry_open_q;
+
+  assign req_fire = ing_xbar_req_valid && xbar_ing_req_ready;
+
+  // Track the write pairs and open entries
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      second_due_q <= 1'b0;
+      first_hdr_q  <= '0;
+      entry_open_q <= '0;
+    end else begin
+      if (req_fire && (ing_xbar_req_flit.hdr.kind == OP_WRITE)) begin
+        second_due_q <= !ing_xbar_req_flit.half;
+        first_hdr_q  <= ing_xbar_req_flit.hdr;
+      end
+      if (ing_trk_wvisit_valid && ing_trk_wvisit.last) begin
+        entry_open_q[ing_trk_wvisit.entry] <= 1'b0;
+      end
+      if (ing_trk_wr_valid && trk_ing_wr_ready) begin
+        entry_open_q[trk_ing_wr_entry] <= 1'b1;
+      end
+    end
+  end
+
+  // Manager side of the AXI handshakes
+  a_aw_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    axi_ing_aw_valid && !ing_axi_aw_ready |=> axi_ing_aw_valid && $stable(
+      axi_ing_aw
+  ));
+  a_w_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    axi_ing_w_valid && !ing_axi_w_ready |=> axi_ing_w_valid && $stable(
+      axi_ing_w
+  ));
+  a_ar_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    axi_ing_ar_valid && !ing_axi_ar_ready |=> axi_ing_ar_valid && $stable(
+      axi_ing_ar
+  ));
+
+  // Nothing is taken before the slices are ready
+  a_closed_until_enabled :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !top_ing_ready_en |-> !ing_axi_aw_ready && !ing_axi_w_ready && !ing_axi_ar_ready);
+
+  // A request on offer is held until it is taken
+  a_req_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ing_xbar_req_valid && !xbar_ing_req_ready |=>
+      ing_xbar_req_valid && $stable(
+      ing_xbar_req_flit
+  ) && $stable(
+      ing_xbar_req_slice
+  ));
+
+  // Every request goes to the slice of its line
+  a_req_slice :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ing_xbar_req_valid |-> ing_xbar_req_slice == slice_of(
+      ing_xbar_req_flit.hdr.la
+  ));
+
+  // The second flit of a write follows its first with the same header
+  a_write_pair :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ing_xbar_req_valid && second_due_q |->
+      ing_xbar_req_flit.half && ing_xbar_req_flit.last && (ing_xbar_req_flit.hdr == first_hdr_q));
+  a_no_stray_second :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ing_xbar_req_valid && !second_due_q |-> !ing_xbar_req_flit.half);
+  a_full_means_all_strobes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ing_xbar_req_valid && (ing_xbar_req_flit.hdr.kind == OP_WRITE) &&
+      ing_xbar_req_flit.hdr.full |-> (ing_xbar_req_flit.strb == '1));
+
+  // A read visit takes its slot together with its flit
+  a_read_slot_with_flit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ing_trk_rd_valid && trk_ing_rd_ready && !ing_trk_rd.err |->
+      req_fire && (ing_xbar_req_flit.hdr.kind == OP_READ) &&
+      (ing_xbar_req_flit.hdr.rd_tag == trk_ing_rd_slot));
+  a_read_flit_with_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    req_fire && (ing_xbar_req_flit.hdr.kind == OP_READ) |->
+      ing_trk_rd_valid && trk_ing_rd_ready && !ing_trk_rd.err);
+  a_visit_beats :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ing_trk_rd_valid |-> (ing_trk_rd.beats != '0) && (ing_trk_rd.beats <= 7'd64));
+
+  // Visits are reported only for open write entries
+  a_report_open_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ing_trk_wvisit_valid |-> entry_open_q[ing_trk_wvisit.entry]);
+  a_alloc_free_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ing_trk_wr_valid && trk_ing_wr_ready |-> !entry_open_q[trk_ing_wr_entry]);
+
+  // WLAST marks the last beat that AWLEN gives
+  a_wlast_matches_len :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    skid_w_pop |-> (skid_w_last == burst_last_beat));
+
+endmodule
+
+bind frb_axi_ingress frb_axi_ingress_chk u_chk (
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .top_ing_ready_en    (top_ing_ready_en),
+    .axi_ing_aw_valid    (axi_ing_aw_valid),
+    .ing_axi_aw_ready    (ing_axi_aw_ready),
+    .axi_ing_aw          (axi_ing_aw),
+    .axi_ing_w_valid     (axi_ing_w_valid),
+    .ing_axi_w_ready     (ing_axi_w_ready),
+    .axi_ing_w           (axi_ing_w),
+    .axi_ing_ar_valid    (axi_ing_ar_valid),
+    .ing_axi_ar_ready    (ing_axi_ar_ready),
+    .axi_ing_ar          (axi_ing_ar),
+    .ing_trk_rd_valid    (ing_trk_rd_valid),
+    .trk_ing_rd_ready    (trk_ing_rd_ready),
+    .trk_ing_rd_slot     (trk_ing_rd_slot),
+    .ing_trk_rd          (ing_trk_rd),
+    .ing_trk_wr_valid    (ing_trk_wr_valid),
+    .trk_ing_wr_ready    (trk_ing_wr_ready),
+    .trk_ing_wr_entry    (trk_ing_wr_entry),
+    .ing_trk_wvisit_valid(ing_trk_wvisit_valid),
+    .ing_trk_wvisit      (ing_trk_wvisit),
+    .ing_xbar_req_valid  (ing_xbar_req_valid),
+    .xbar_ing_req_ready  (xbar_ing_req_ready),
+    .ing_xbar_req_slice  (ing_xbar_req_slice),
+    .ing_xbar_req_flit   (ing_xbar_req_flit),
+    .skid_w_pop          (skid_w_pop),
+    .skid_w_last         (skid_w.last),
+    .burst_last_beat     (u_wgather.beat_last)
+);
