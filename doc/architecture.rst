@@ -164,8 +164,8 @@ Op pool and arbitration
 -----------------------
 
 Each of the five sources (ingress 0 and 1, sketch, stash, maintenance) has a
-request channel into the op pool. The pool accepts at most one flit a cycle,
-round-robin over the channels, and takes a new op only when it has a free
+request channel into the op pool. The pool takes the first flit of at most
+one new op a cycle, round-robin over the channels, and only when it has a free
 entry and the source's FIFO has room. An op holds its pool entry from its
 first flit until the data stage finishes it, so an op parked on an MSHR does
 not hold up later ops of its source.
@@ -174,6 +174,12 @@ Write and stash data go into two 1R1W RAMs of 32 rows of 288 bits, one for
 each line half, with the pool index as the row. A row holds 256 data bits and
 32 strobes. The data stage reads both banks in one cycle and so gets the whole
 line and its 64 strobes at once.
+
+A WRITE or STASH sends the lower half of its line in its first flit and the
+upper half in its second. The pool takes that second flit into bank 1 in the
+same cycle as another op's first flit into bank 0, because the banks have
+separate write ports. A two-flit op thus costs its channel two cycles but
+takes only one arrival slot from the other sources.
 
 Each source has a FIFO of pool indices in arrival order, with a head (the
 oldest op not yet past T2) and an issue pointer. T0 takes the op at a
@@ -188,7 +194,8 @@ The source is blocked at the arbiter until that kind of resource frees, and a
 free in the cycle of the cancel leaves it unblocked. The arbiter gives MSHR
 replays first call, then goes round-robin over the sources that have an op
 and are not blocked. Maintenance gets at least one slot in 16 cycles while it
-has work and is not blocked. Nothing issues before ``top_slc_issue_en``.
+has work and is not blocked, and at most one slot in eight while another
+source has ops. Nothing issues before ``top_slc_issue_en``.
 
 Tag pipeline
 ------------
@@ -271,7 +278,9 @@ T2 outcomes
    * - Cancel
      - No free MSHR, every allowed way pending, a dirty victim or a CLEAN
        without a free write-back entry, or a MAINT op on a pending line.
-       Replays never allocate, so they are never cancelled.
+       Replays never allocate, so they are never cancelled. A MAINT op that
+       can need a write-back entry holds one reserved at issue, so it is
+       never cancelled for lack of one.
 
 Data stage and data array
 -------------------------
@@ -303,6 +312,13 @@ the buffer: ATOMIC and SKETCH update it, READ returns it, WRITE, STASH and
 ZERO overwrite it, CLEAN copies it to the write-back buffer, INVALIDATE drops
 it, and an eviction takes the line's data from the buffer and frees the entry.
 
+When T2 chooses a buffered way as a victim, for an allocation with or without
+a fill, the entry is dropped. A dirty entry is first written back as the
+victim, with the data stage taking the line from the buffer. A clean entry, for
+example one that a CLEAN has copied out, has no data-stage pass, so T2 frees
+it itself. The T2-to-T1 bypass carries the change in both cases. Otherwise the
+buffer match in T1 would still hit the old line in the refilled way.
+
 An ATOMIC or SKETCH on a hit that is not buffered takes the least recently
 used entry. In its own data stage it writes the displaced line back to its set
 and way and reads the new line, in one cycle unless both fall in one macro
@@ -316,8 +332,10 @@ wrap, unsigned saturation or signed saturation, and computes SMAX and UMAX,
 lane by lane with no carry between lanes. A sketch increment is 17 bits
 signed. The ALU adds it to the lane value extended to full precision and
 saturates only the sum, or takes the sum modulo the lane size in wrap mode. It
-never clamps the increment first. The unit takes one op a cycle, including
-back-to-back ops on one word, through a result bypass.
+never clamps the increment first. In a saturating mode a lane that holds a
+sticky limit keeps it under every add, as *Fribourg-LLC interface* specifies
+in section Atomic and sketch arithmetic. The unit takes one op a cycle,
+including back-to-back ops on one word, through a result bypass.
 
 MSHRs
 -----
@@ -336,9 +354,10 @@ of its last op passes T2.
 When a fill returns an error, the line is not installed. Each parked op
 replays with the error flag and completes with SLVERR without changing
 anything, except a STASH, which writes its whole line and makes the way valid
-and DIRTY. The replay of the last op writes the way INVALID before the MSHR
-frees, unless a STASH made it valid. The next access to the line misses and
-reads memory again.
+and DIRTY. The MSHR then clears its error flag, so the rest of its list and
+any op that joins the tail replay as hits on the stash data. Without a STASH,
+the replay of the last op writes the way INVALID before the MSHR frees, and
+the next access to the line misses and reads memory again.
 
 Write-back buffer
 -----------------
@@ -374,16 +393,26 @@ refused request gets its error response without reaching a slice.
 Each read visit takes one of 32 read slots. A slot records its ID, beats,
 start offset, size, burst, wrap mask and the slot it waits for, the youngest
 older slot of the same ID. Slices write response beats into the slot's rows of
-a 64 x 256 1R1W data RAM, so a slice never waits for a port's ordering and no
-two slices can block each other. The R side sends beats from the oldest ready
-slot that waits for nobody, and bypasses the RAM when that slot is first in
-line. Write bursts take one of 16 write entries, which count their visit
+a 64 x 256 1R1W data RAM, so a slice never waits for a port's ordering. The R
+side sends beats from the oldest ready slot that waits for nobody, and
+bypasses the RAM when that slot is first in line. Write bursts take one of 16 write entries, which count their visit
 acknowledgements and send B in AW order per ID. An AtomicLoad takes a read slot
 and a write entry, and its R beat carries ``AWID``.
 
 The crossbar routes requests combinationally to ``[slice][source]`` channels
-and returns responses to their five destinations round-robin. Every
-destination always accepts.
+and returns responses to their five destinations round-robin. A tracker's RAM
+takes one beat a cycle, so when several slices answer one port in the same
+cycle the crossbar passes one of them and the other slices' data stages wait.
+A waiting data stage holds its slice's T0 to T2, and with them the slice's
+sketch and stash ops. This cannot deadlock, because every beat has a row
+reserved in the slot RAM when its visit takes a slot, so the tracker never
+waits for the R side. The other destinations always accept.
+
+Because the crossbar serves the slices of one port round-robin, each beat
+waits at most three cycles, and a READ at most six. Every cycle a slice waits
+is a slot lost to its sketch and stash ops. The loss grows with the read rate
+of the ports and is largest when both ports stream read hits spread over all
+four slices.
 
 Sketch engine
 =============
@@ -434,6 +463,14 @@ range and issues an op for each line that its slice owns. In partition scope
 it issues one op for each set and way, which acts only when the way is valid
 and owned by the partition. Maintenance ops meet the coalescing buffer like
 any other op, and one that meets a pending line is cancelled and re-issued.
+
+A walker issues an op that can need a write-back entry (CLEAN,
+CLEAN_INVALIDATE, or a ZERO that can evict a dirty victim) only against an
+entry reserved for it at issue. T2 therefore never cancels a MAINT op for want
+of an entry, and the ops behind it are not killed. This matters during a
+retire, when write-back entries free slowly and each cancel would cost
+several slots. The arbiter caps maintenance at one slot in eight while
+another source has ops (see `Op pool and arbitration`_).
 
 A command completes when every walker has finished and every write-back entry
 that was in use in a slice when that slice's walker finished has received its
@@ -529,9 +566,25 @@ A slice's tag pipeline takes one op a cycle, and every digest loads the four
 slices equally. On uniform resident counters each update costs one line read
 and one line write in the data array, in one cycle on different pairs. On the
 Zipf 1.1 mix most updates hit the coalescing buffer, so 0.8 updates a cycle
-needs the pipeline to run with few bubbles. The stash stream adds one STASH
-op a slice every eight cycles, for 0.925 ops a cycle beside Zipf at 0.8, and
-the ring's zeroing at enable keeps those ops free of tag writes.
+needs the pipeline to run with few bubbles.
+
+The budget is counted in flits at the op pool and in slots at T0. The stash
+stream at one beat a cycle sends each slice one two-flit STASH every eight
+cycles. Beside Zipf updates at 0.8, a slice thus receives 1.05 flits a cycle,
+of which 0.925 are first flits and 0.125 second flits. Because a second flit
+goes into bank 1 in the same cycle as a first flit into bank 0, the pool needs
+0.925 arrival slots a cycle, and T0 issues 0.925 ops a cycle. The ring's
+zeroing at enable keeps STASH ops free of tag writes.
+
+AXI traffic, read-response waits at the crossbar and maintenance take slots
+from the same budget. During the retire of a fully dirty bank, write-back
+entries free at about 0.076 a cycle a slice, and each lets one
+CLEAN_INVALIDATE through with its tag-write bubble, about 0.15 of the slots.
+Arming a slot costs up to one ZERO in eight slots plus its tag-write bubble,
+about 0.25 of the slots. While either runs, the slots left are fewer than the
+0.925 that Zipf updates at 0.8 and the stash need together, so the update rate
+falls until the command ends (about 3,400 cycles for the retire of a fully
+dirty bank of 256 lines a slice, and about 2,000 for an arm of that size).
 
 Memory bandwidth
 ----------------
@@ -544,8 +597,10 @@ Flops
 -----
 
 The limit is 12,000 flops a slice outside the macros, read both as each slice
-instance and as the whole block divided by four. ``make synth`` reports both.
-The estimates are:
+instance and as the whole block divided by four. ``make synth`` reports
+both, and every line of the table below is to be checked against its report,
+which has not yet been produced for the whole block. The estimates are counted
+from the structures that this document names:
 
 .. list-table::
    :header-rows: 1
@@ -559,16 +614,43 @@ The estimates are:
      - 850
    * - Data path registers
      - 900
-   * - MSHRs
-     - 800
+   * - MSHRs, 16 x 55 bits and 24 next pointers of 5 bits
+     - 1,000
    * - Op pool, 24 entries, strobes and late fields in RAM
      - 1,200
    * - Write-back buffer, sketch queue, walker, memory skids, control
      - 1,650
    * - Slice total
-     - 9,650
+     - 9,850
+   * - Order trackers, 2 x (32 read slots, 16 write entries, R output
+       register)
+     - 4,100
+   * - Ingress units, 2 x (line image, AW, AR and W skid buffers)
+     - 2,050
+   * - Sketch engine, active H3 matrices and sign seeds, epoch control
+     - 1,750
+   * - Registers and event counters
+     - 700
+   * - Memory interface skid buffers
+     - 600
+   * - Stash engine, stream input and record framing
+     - 350
+   * - Maintenance controller and its command queue
+     - 300
+   * - Crossbar response arbiters
+     - 50
+   * - Shared units, block total
+     - 9,900
    * - Shared units, per slice
-     - 2,000
+     - 2,475
+   * - Slice with its share of the shared units
+     - 12,325
+
+The per-slice sketch queues are counted once, in the slice. The estimate is
+about 325 flops a slice over the limit. The candidate cuts are the read-slot
+fields used only when R is sent, which can move into the slot RAM, single-entry
+skid buffers on W, and the active H3 matrices, which can be read from a RAM
+instead of flops.
 
 Departures from the first plan
 ==============================

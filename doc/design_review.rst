@@ -7,6 +7,13 @@ had only the requirements and the plan. They worked concrete cases through it,
 recomputed its budgets, and reported each fault with the case that shows it.
 A second pass over the fixed plan found five more cases, listed as A to E. The
 table keeps every finding with its fix and the test or run that covers it.
+
+A third pass took the design's departures from its first plan and worked cases
+through them by hand against *Fribourg-LLC interface* and *Fribourg-LLC
+architecture*, without simulation or synthesis. It found seven more faults,
+listed as R1 to R7. Several of their fixes land with units that are still to
+be written (the stash engine, the coalescing buffer and maintenance), and the
+rows say which.
 *Fribourg-LLC architecture* describes the design with all fixes applied.
 
 A row marked "not yet covered" names the test that is meant to cover it, which
@@ -217,3 +224,87 @@ slice testbench.
        are measured from the first record.
      - ``dv/top``: stash at full rate beside Zipf 1.1 updates from the first
        record, with no drops. Not yet covered.
+   * - R1
+     - Zipf 1.1 updates at 0.8 a cycle and the stash at one beat a cycle send
+       a slice 0.8 one-flit SKETCH ops and one two-flit STASH every eight
+       cycles, 1.05 flits a cycle. The pool took one flit a cycle and the
+       budget counted ops, so the stash and sketch targets could not both be
+       met.
+     - high
+     - The budget is counted in flits. The pool takes the second flit of a
+       WRITE or STASH into write-data bank 1 in the same cycle as another
+       op's first flit into bank 0, because the banks have separate write
+       ports. Lands with the stash engine.
+     - ``dv/top``: throughput with the stash at full rate and Zipf 1.1
+       updates together. Not yet covered.
+   * - R2
+     - An update brings line X into a coalescing-buffer entry and a CLEAN
+       leaves it there clean. A READ miss in X's set takes X's way as a
+       clean victim, so no dop frees the entry, and the replayed READ
+       matches the entry and returns X's data. A FULL WRITE, STASH or ZERO
+       into the way has the same hole.
+     - high
+     - When T2 chooses a buffered way as a victim, the entry is dropped,
+       after a write-back through the data stage if it is dirty, and the
+       T2-to-T1 bypass carries the change. Lands with the coalescing buffer.
+     - ``dv/slice``: buffered line, CLEAN, then a conflicting miss, a STASH
+       and a FULL WRITE into its way. Not yet covered.
+   * - R3
+     - Two count-sketch flows of opposite sign, 40,000 bytes each, share a
+       counter in a 16-bit signed saturating lane. The counter goes to 32,767
+       and then to -7,233, which is neither the exact sum nor a saturation
+       value.
+     - medium
+     - Saturation is sticky in both saturating modes. A lane at its maximum
+       or minimum keeps it under every later add, so a counter holds the
+       exact sum or a saturation value. In unsigned mode zero is the cleared
+       value and cannot be sticky, so ARM refuses a count-sketch slot on an
+       unsigned saturating partition, whose negative increments would clamp
+       at zero.
+     - ``dv/top``: directed sketch updates and atomic adds with mixed-sign
+       increments in every lane mode. Not yet covered.
+   * - R4
+     - While a fully dirty bank retires, each freed write-back entry lets one
+       CLEAN_INVALIDATE through, the walker's next op is cancelled and the op
+       behind it killed, about 0.3 of the slots for some 3,400 cycles. While
+       a slot is armed, round-robin gives maintenance up to half the slots.
+     - medium
+     - A MAINT op that needs a write-back entry is issued only against an
+       entry reserved for it at issue, so it is never cancelled for that
+       reason. Maintenance takes at most one slot in eight while another
+       source has ops, and still at least one in sixteen while it has work.
+       Lands with maintenance. The slots left during a retire or an arm are
+       still below what Zipf updates at 0.8 and the stash need, as
+       *Fribourg-LLC architecture* states under Throughput.
+     - ``dv/top``: throughput across an epoch swap with a full bank
+       retiring. Not yet covered.
+   * - R5
+     - Counting the structures the documents name gives about 1,000 flops
+       for the MSHRs, not 800, and about 2,500 a slice for the shared units,
+       not 2,000. A slice with its share reaches about 12,300 against the
+       limit.
+     - medium
+     - The budget has a line for every shared unit, and each line is
+       checked against the synthesis report. The estimate is still over the
+       limit, and candidate cuts are listed with it.
+     - ``make synth`` flop report per unit. Not yet run.
+   * - R6
+     - A core READ misses a ring line and parks, a STASH merges behind it,
+       and the fill fails. The STASH makes the line valid and
+       ``STASH_PROD`` advances, but a read that arrives while the list
+       replays joins it and gets SLVERR for a record that may be read.
+     - low
+     - Once a parked STASH has made the line valid, the rest of the MSHR's
+       list and later arrivals are served as hits on the stash data. Lands
+       with the stash engine.
+     - ``dv/slice``: STASH parked behind a failing READ, with reads parked
+       after it and arriving during the replays. Not yet covered.
+   * - R7
+     - Four slices answer one port in the same cycle while its order
+       tracker writes one beat a cycle. The documents claimed both that
+       every destination accepts and that no slice waits for another.
+     - low
+     - A slice's data stage may wait for the crossbar when several slices
+       answer one port in one cycle. This cannot deadlock, and its cost to
+       sketch and stash ops is stated in *Fribourg-LLC architecture*.
+     - ``dv/top``: random read tests. Not yet run.

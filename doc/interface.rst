@@ -859,8 +859,9 @@ SLOT_CMD
      - The slot the command applies to
 
 The register reads zero. ARM is refused with PSLVERR unless the slot is IDLE,
-the mask of the slot's partition is not zero and the slot's bank lies below
-2^40. RETIRE is refused unless the slot is ACTIVE and
+the mask of the slot's partition is not zero, the slot's bank lies below
+2^40, and the slot is not a count-sketch slot on a partition whose add mode
+is unsigned saturate. RETIRE is refused unless the slot is ACTIVE and
 ``SKETCH_CTRL.ENABLE`` is clear. Section `Epochs and slots`_ describes what
 each command does.
 
@@ -1172,10 +1173,12 @@ With ``w`` = 8L bits a lane, the operations are:
    * - ADD, wrap
      - ``(o + a) mod 2^w``
    * - ADD, unsigned saturate
-     - ``min(o + a, 2^w - 1)`` with ``o`` and ``a`` unsigned
+     - ``o`` if ``o = 2^w - 1``, otherwise ``min(o + a, 2^w - 1)``, with
+       ``o`` and ``a`` unsigned
    * - ADD, signed saturate
-     - ``o + a`` clamped to ``[-2^(w-1), 2^(w-1) - 1]`` with ``o`` and
-       ``a`` in two's complement
+     - ``o`` if ``o`` is ``-2^(w-1)`` or ``2^(w-1) - 1``, otherwise ``o + a``
+       clamped to ``[-2^(w-1), 2^(w-1) - 1]``, with ``o`` and ``a`` in two's
+       complement
    * - SMAX
      - The larger of ``o`` and ``a`` as signed numbers, in every add mode
    * - UMAX
@@ -1183,9 +1186,11 @@ With ``w`` = 8L bits a lane, the operations are:
    * - Sketch update, wrap
      - ``(o + d) mod 2^w``
    * - Sketch update, unsigned saturate
-     - ``o + d`` clamped to ``[0, 2^w - 1]`` with ``o`` unsigned
+     - ``o`` if ``o = 2^w - 1``, otherwise ``o + d`` clamped to
+       ``[0, 2^w - 1]``, with ``o`` unsigned
    * - Sketch update, signed saturate
-     - ``o + d`` clamped to ``[-2^(w-1), 2^(w-1) - 1]`` with ``o`` in two's
+     - ``o`` if ``o`` is ``-2^(w-1)`` or ``2^(w-1) - 1``, otherwise ``o + d``
+       clamped to ``[-2^(w-1), 2^(w-1) - 1]``, with ``o`` in two's
        complement
 
 A sketch increment ``d`` is a signed number from -65535 to +65535 (17 bits).
@@ -1193,6 +1198,16 @@ Every sum is formed exactly, with the lane value extended to full precision
 and the whole increment added to it, and only the sum is then saturated or
 taken modulo the lane size. The increment is never clamped or truncated to the
 lane's range before the addition.
+
+Saturation is sticky. In a saturating mode a lane that holds its maximum
+value, or in signed mode its minimum value, keeps it under every later ADD or
+sketch update, whatever the sign of the operand. SMAX and UMAX are not adds
+and are not affected. In unsigned mode the minimum is zero, the value a lane
+is cleared to, so zero is not sticky. A count-sketch slot is never armed on
+an unsigned saturating partition (see SLOT_CMD), because a negative increment
+clamped at zero would leave a counter that is neither the exact sum nor a
+saturation value. Every counter therefore holds the exact sum of what was
+added to it or a saturation value of its lane.
 
 Examples
 --------
@@ -1216,6 +1231,11 @@ Examples
      - 0
      - +40000
      - 32767
+   * - 16 bits
+     - signed saturate
+     - 32767
+     - -40000
+     - 32767, because the lane is saturated
    * - 8 bits
      - unsigned saturate
      - 0
@@ -1412,7 +1432,8 @@ Keep the mask of a slot's partition non-zero from ARM until the slot is IDLE
 again, keep the two slots' banks apart, and do not write a bank through AXI
 between its ARM and the end of its retire. If you break these rules, every
 operation still acts atomically on its line, but the bank's counters need not
-equal the sums of its updates.
+hold the exact sums of their updates or a saturation value (see
+`Atomic and sketch arithmetic`_).
 
 Stash engine
 ============
@@ -1664,10 +1685,10 @@ Errors
    * - Fill answered with SLVERR or DECERR
      - The line is not installed. Every operation that was waiting for the
        fill completes with SLVERR (an AXI visit) or is dropped and counted (a
-       sketch update), and changes nothing, except a stash line, which is
-       written whole and made valid. A later access misses and reads memory
-       again. ``CNT_FILL_ERR`` counts the fill and ``IRQ_STATUS.FILL_ERR`` is
-       set.
+       sketch update), and changes nothing, until a stash line among them
+       writes its whole line and makes it valid. A later access misses and
+       reads memory again, unless a stash line made the line valid.
+       ``CNT_FILL_ERR`` counts the fill and ``IRQ_STATUS.FILL_ERR`` is set.
    * - Write-back answered with SLVERR or DECERR
      - The line's data is lost. The block treats the write-back as done.
        ``CNT_WB_ERR`` counts it and ``IRQ_STATUS.WB_ERR`` is set.
@@ -1688,10 +1709,11 @@ For a read, only the beats of the failed visit carry SLVERR, and the other
 beats are OKAY with their data.
 
 When a fill fails, the operations that were waiting for it are handled in
-arrival order. A stash line among them writes its whole line and makes it
-valid and DIRTY, and operations after it in that order still complete with
-SLVERR or are dropped. When the last of them is done, the line holds the last
-stash line's data if there was one, and is invalid otherwise.
+arrival order. Those ahead of the first stash line complete with SLVERR or are
+dropped. A stash line writes its whole line and makes it valid and DIRTY, and
+from then on the operations after it in that order, and every operation that
+reaches the line later, are performed as hits on the stash data. If no stash
+line was waiting, the line is invalid when the last operation is done.
 
 Performance targets
 ===================
