@@ -13,7 +13,7 @@ module frb_ram_1p #(
     output logic [WIDTH-1:0] rdata
 );
 
-  // Macro candidates, area in units of 0.01 um2
+  // Macro candidates, area with the 2 um placement halo in units of 0.01 um2
   localparam int NUM_MACROS = 5;
   localparam int MACRO_256X256 = 0;
   localparam int MACRO_64X256 = 1;
@@ -22,6 +22,8 @@ module frb_ram_1p #(
   localparam int MACRO_2048X39 = 4;
   localparam int FLOP_LIMIT_BITS = 4096;
 
+  // Constant functions run at elaboration only, so they carry no coverage points
+  /* verilator coverage_off */
   function automatic int macro_depth(input int macro);
     case (macro)
       MACRO_256X256: return 256;
@@ -44,11 +46,11 @@ module frb_ram_1p #(
 
   function automatic int macro_area(input int macro);
     case (macro)
-      MACRO_256X256: return 279300;
-      MACRO_64X256:  return 155610;
-      MACRO_256X32:  return 35112;
-      MACRO_128X64:  return 36115;
-      default:       return 338698;
+      MACRO_256X256: return 327800;
+      MACRO_64X256:  return 189230;
+      MACRO_256X32:  return 56856;
+      MACRO_128X64:  return 53043;
+      default:       return 415070;
     endcase
   endfunction
 
@@ -74,6 +76,7 @@ module frb_ram_1p #(
     end
     return best;
   endfunction
+  /* verilator coverage_on */
 
   localparam bit USE_FLOPS = (DEPTH * WIDTH) < FLOP_LIMIT_BITS;
   localparam int MACRO = pick_macro();
@@ -116,9 +119,15 @@ module frb_ram_1p #(
     logic [PAD_WIDTH-1:0] rdata_pad;
     /* verilator lint_on UNUSEDSIGNAL */
 
-    assign addr_ext  = AW_EXT'(addr);
+    // Widen the address and data to the tiles
+    always_comb begin
+      addr_ext             = '0;
+      addr_ext[AW-1:0]     = addr;
+      wdata_pad            = '0;
+      wdata_pad[WIDTH-1:0] = wdata;
+    end
+
     assign tile_addr = addr_ext[TILE_AW-1:0];
-    assign wdata_pad = PAD_WIDTH'(wdata);
 
     if (ROWS > 1) begin : g_row_sel
       assign row_sel = ROW_W'(addr_ext >> TILE_AW);

@@ -15,13 +15,15 @@ module frb_ram_1r1w #(
     input  logic [WIDTH-1:0] wmask
 );
 
-  // Register-file candidates, area in units of 0.01 um2
+  // Register-file candidates, area with the 2 um placement halo in units of 0.01 um2
   localparam int NUM_MACROS = 3;
   localparam int MACRO_128X64 = 0;
   localparam int MACRO_64X64 = 1;
   localparam int MACRO_32X46 = 2;
   localparam int FLOP_LIMIT_BITS = 4096;
 
+  // Constant functions run at elaboration only, so they carry no coverage points
+  /* verilator coverage_off */
   function automatic int macro_depth(input int macro);
     case (macro)
       MACRO_128X64: return 128;
@@ -40,9 +42,9 @@ module frb_ram_1r1w #(
 
   function automatic int macro_area(input int macro);
     case (macro)
-      MACRO_128X64: return 28090;
-      MACRO_64X64:  return 23408;
-      default:      return 10214;
+      MACRO_128X64: return 46474;
+      MACRO_64X64:  return 39552;
+      default:      return 20966;
     endcase
   endfunction
 
@@ -68,6 +70,7 @@ module frb_ram_1r1w #(
     end
     return best;
   endfunction
+  /* verilator coverage_on */
 
   localparam bit USE_FLOPS = (DEPTH * WIDTH) < FLOP_LIMIT_BITS;
   localparam int MACRO = pick_macro();
@@ -112,10 +115,17 @@ module frb_ram_1r1w #(
     logic [PAD_WIDTH-1:0] rdata_pad;
     /* verilator lint_on UNUSEDSIGNAL */
 
-    assign raddr_ext = AW_EXT'(raddr);
-    assign waddr_ext = AW_EXT'(waddr);
-    assign wdata_pad = PAD_WIDTH'(wdata);
-    assign wmask_pad = PAD_WIDTH'(wmask);
+    // Widen the addresses and data to the tiles
+    always_comb begin
+      raddr_ext            = '0;
+      raddr_ext[AW-1:0]    = raddr;
+      waddr_ext            = '0;
+      waddr_ext[AW-1:0]    = waddr;
+      wdata_pad            = '0;
+      wdata_pad[WIDTH-1:0] = wdata;
+      wmask_pad            = '0;
+      wmask_pad[WIDTH-1:0] = wmask;
+    end
 
     if (ROWS > 1) begin : g_row_sel
       assign rrow_sel = ROW_W'(raddr_ext >> TILE_AW);
