@@ -543,7 +543,7 @@ module frb_tag_pipe
 
     t2_dop                  = '0;
     t2_dop.kind             = t2_kind;
-    t2_dop.set              = SET_W_MAX'(t2_set_idx);
+    t2_dop.set[SET_W-1:0]   = t2_set_idx;
     t2_dop.way              = hit_way;
     t2_dop.pool_idx         = t2_op_q.idx;
     t2_dop.dst              = t2_op_q.src;
@@ -557,7 +557,7 @@ module frb_tag_pipe
     t2_dop.cb_hit           = t2_cb_hit_q;
     t2_dop.cb_idx           = t2_cb_idx_q;
 
-    unique case (outcome)
+    case (outcome)
       OUT_ACK: begin
         t2_dop_valid   = 1'b1;
         t2_dop.rsp_ack = 1'b1;
@@ -587,7 +587,7 @@ module frb_tag_pipe
         t2_plru_we     = 1'b1;
         t2_new_plru    = plru_touch(t2_plru_q, t2_dop.way);
         tp_slc_evt_hit = counted_kind;
-        unique case (t2_kind)
+        case (t2_kind)
           OP_READ: begin
             t2_dop.rd_line  = 1'b1;
             t2_dop.rsp_data = 1'b1;
@@ -619,7 +619,7 @@ module frb_tag_pipe
         t2_dop.way     = maint_way;
         t2_wr_way      = maint_way;
         t2_new_entry   = maint_entry;
-        unique case (t2_maint.op)
+        case (t2_maint.op)
           MNT_CLEAN, MNT_CLEAN_INVAL: begin
             if (maint_entry.state == TAG_DIRTY) begin
               t2_dop.rd_line     = 1'b1;
