@@ -334,6 +334,11 @@ module frb_mshr
     end
   end
 
+  // Keep list reads inside the array, pool indices stop below POOL_SIZE
+  function automatic logic [POOL_W-1:0] next_of(input logic [POOL_W-1:0] idx);
+    return (idx < POOL_W'(POOL_SIZE)) ? next_q[idx] : '0;
+  endfunction
+
   // Parked lists; a pop and an append in one cycle leave the new op at the head
   always_ff @(posedge clk) begin
     for (int m = 0; m < NUM_MSHRS; m++) begin
@@ -342,7 +347,7 @@ module frb_mshr
         entry_q[m].way <= tp_mshr_t2_alloc_way;
       end
       if (pop_hit[m]) begin
-        entry_q[m].head <= next_q[entry_q[m].head];
+        entry_q[m].head <= next_of(entry_q[m].head);
       end
       if (park_hit[m]) begin
         entry_q[m].tail <= tp_mshr_t2_park_idx;
