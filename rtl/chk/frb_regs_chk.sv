@@ -63,9 +63,12 @@ module frb_regs_chk
   a_read_strobes_low :
   assert property (@(posedge clk) disable iff (!rst_n) apb_psel && !apb_pwrite |-> apb_pstrb == '0);
 
-  // Completer side
+  // Completer side; PREADY matters only in the access phase, and a reset shorter
+  // than a clock leaves it low for one cycle with no transfer open
   a_no_wait_states :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> apb_pready);
+  assert property (@(posedge clk) disable iff (!rst_n) apb_psel && apb_penable && $past(
+      rst_n
+  ) |-> apb_pready);
 
   a_error_only_in_access :
   assert property (@(posedge clk) disable iff (!rst_n) apb_pslverr |-> access);
