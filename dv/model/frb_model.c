@@ -1,0 +1,1062 @@
+/* Fribourg-LLC reference model */
+
+#include "frb_model.h"
+
+#include <inttypes.h>
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#define LINE_BYTES 64
+#define BUS_BYTES 32
+#define NUM_PARTS 8
+#define T_NEVER INT64_MAX
+#define MAX_VISITS 300
+#define REPORT_LIMIT 8
+#define ADDR_MASK ((1ULL << 40) - 1)
+
+/* ------------------------------------------------------------------ */
+/* Line map                                                            */
+/* ------------------------------------------------------------------ */
+
+typedef struct {
+  uint64_t key;
+  void *value;
+  int used;
+} map_slot_t;
+
+typedef struct {
+  map_slot_t *slots;
+  size_t capacity;
+  size_t count;
+} line_map_t;
+
+static size_t map_hash(uint64_t key, size_t capacity) {
+  key ^= key >> 33;
+  key *= 0xff51afd7ed558ccdULL;
+  key ^= key >> 33;
+  return (size_t)(key & (capacity - 1));
+}
+
+static void map_grow(line_map_t *map);
+
+static map_slot_t *map_find(line_map_t *map, uint64_t key, int create) {
+  size_t index;
+  if (map->capacity == 0) {
+    if (!create) return NULL;
+    map_grow(map);
+  }
+  if (create && (map->count + 1) * 2 > map->capacity) map_grow(map);
+  index = map_hash(key, map->capacity);
+  while (map->slots[index].used) {
+    if (map->slots[index].key == key) return &map->slots[index];
+    index = (index + 1) & (map->capacity - 1);
+  }
+  if (!create) return NULL;
+  map->slots[index].used = 1;
+  map->slots[index].key = key;
+  map->slots[index].value = NULL;
+  map->count++;
+  return &map->slots[index];
+}
+
+static void map_grow(line_map_t *map) {
+  map_slot_t *old = map->slots;
+  size_t old_capacity = map->capacity;
+  size_t i;
+  map->capacity = old_capacity ? old_capacity * 2 : 1024;
+  map->slots = (map_slot_t *)calloc(map->capacity, sizeof(map_slot_t));
+  map->count = 0;
+  for (i = 0; i < old_capacity; i++) {
+    if (old[i].used) {
+      map_slot_t *slot = map_find(map, old[i].key, 1);
+      slot->value = old[i].value;
+    }
+  }
+  free(old);
+}
+
+static void map_clear(line_map_t *map, int free_values) {
+  size_t i;
+  for (i = 0; i < map->capacity; i++) {
+    if (map->slots[i].used && free_values) free(map->slots[i].value);
+  }
+  free(map->slots);
+  map->slots = NULL;
+  map->capacity = 0;
+  map->count = 0;
+}
+
+/* ------------------------------------------------------------------ */
+/* State                                                               */
+/* ------------------------------------------------------------------ */
+
+/* One write as seen by one line: its bytes, when it may have taken
+   effect, and per byte when a later write definitely replaced it. */
+typedef struct {
+  uint8_t data[LINE_BYTES];
+  uint64_t mask;
+  int64_t issue;
+  int64_t done;
+  int64_t kill[LINE_BYTES];
+  int stream;
+  uint64_t seq;
+  int uncertain;
+} record_t;
+
+typedef struct {
+  record_t *records;
+  int count;
+  int capacity;
+  int64_t resident_time;
+} ref_line_t;
+
+typedef struct {
+  uint64_t la;
+  uint64_t mask;
+  int full;
+} visit_t;
+
+typedef struct {
+  int used;
+  int is_write;
+  int port;
+  int id;
+  uint64_t addr;
+  int len;
+  int size;
+  int burst;
+  int part;
+  int lock;
+  int atop;
+  int64_t start;
+  uint64_t seq;
+  uint8_t *wdata;
+  uint32_t *wstrb;
+  int issued;
+  int num_visits;
+  visit_t visits[MAX_VISITS];
+  int refused;
+  int amo_known;
+  int amo_ambiguous;
+  int needs_r;
+  int got_r;
+  int got_b;
+  uint8_t amo_old[8];
+} txn_t;
+
+static struct {
+  int seed;
+  line_map_t mem;
+  line_map_t ref;
+  line_map_t rd_err;
+  int part_mask[NUM_PARTS];
+  int part_lane[NUM_PARTS];
+  int part_mode[NUM_PARTS];
+  int amo_built;
+  txn_t *txns;
+  int num_txns;
+  uint64_t next_seq;
+  int64_t now;
+  uint64_t *touched;
+  int num_touched;
+  uint64_t bytes_checked;
+  uint64_t candidates_seen;
+  int candidates_max;
+} model;
+
+/* ------------------------------------------------------------------ */
+/* Helpers                                                             */
+/* ------------------------------------------------------------------ */
+
+static uint64_t mix64(uint64_t x) {
+  x += 0x9e3779b97f4a7c15ULL;
+  x = (x ^ (x >> 30)) * 0xbf58476d1ce4e5b9ULL;
+  x = (x ^ (x >> 27)) * 0x94d049bb133111ebULL;
+  return x ^ (x >> 31);
+}
+
+static uint8_t *mem_line(uint64_t la) {
+  map_slot_t *slot = map_find(&model.mem, la, 1);
+  if (!slot->value) {
+    uint8_t *bytes = (uint8_t *)malloc(LINE_BYTES);
+    int word;
+    for (word = 0; word < LINE_BYTES / 8; word++) {
+      uint64_t value = mix64((la << 3) ^ (uint64_t)word ^
+                             ((uint64_t)(uint32_t)model.seed << 44));
+      memcpy(bytes + word * 8, &value, 8);
+    }
+    slot->value = bytes;
+  }
+  return (uint8_t *)slot->value;
+}
+
+static ref_line_t *ref_line(uint64_t la) {
+  map_slot_t *slot = map_find(&model.ref, la, 1);
+  if (!slot->value) {
+    ref_line_t *line = (ref_line_t *)calloc(1, sizeof(ref_line_t));
+    record_t *base;
+    int b;
+    line->capacity = 4;
+    line->records = (record_t *)calloc(line->capacity, sizeof(record_t));
+    line->count = 1;
+    line->resident_time = T_NEVER;
+    base = &line->records[0];
+    memcpy(base->data, mem_line(la), LINE_BYTES);
+    base->mask = ~0ULL;
+    base->issue = 0;
+    base->done = 0;
+    base->stream = -1;
+    base->seq = 0;
+    for (b = 0; b < LINE_BYTES; b++) base->kill[b] = T_NEVER;
+    slot->value = line;
+  }
+  return (ref_line_t *)slot->value;
+}
+
+static void ref_clear(void) {
+  size_t i;
+  for (i = 0; i < model.ref.capacity; i++) {
+    if (model.ref.slots[i].used) {
+      ref_line_t *line = (ref_line_t *)model.ref.slots[i].value;
+      free(line->records);
+    }
+  }
+  map_clear(&model.ref, 1);
+}
+
+static record_t *record_add(ref_line_t *line) {
+  record_t *record;
+  int b;
+  if (line->count == line->capacity) {
+    line->capacity *= 2;
+    line->records = (record_t *)realloc(line->records,
+                                        line->capacity * sizeof(record_t));
+  }
+  record = &line->records[line->count++];
+  memset(record, 0, sizeof(*record));
+  for (b = 0; b < LINE_BYTES; b++) record->kill[b] = T_NEVER;
+  record->done = T_NEVER;
+  return record;
+}
+
+static int record_find(ref_line_t *line, uint64_t seq, int stream) {
+  int i;
+  for (i = 0; i < line->count; i++) {
+    if (line->records[i].seq == seq && line->records[i].stream == stream)
+      return i;
+  }
+  return -1;
+}
+
+static void record_remove(ref_line_t *line, int index) {
+  line->records[index] = line->records[line->count - 1];
+  line->count--;
+}
+
+static txn_t *txn_get(int handle) {
+  if (handle < 0 || handle >= model.num_txns || !model.txns[handle].used) {
+    printf("frb_model: bad transaction handle %d\n", handle);
+    fflush(stdout);
+    return NULL;
+  }
+  return &model.txns[handle];
+}
+
+static int txn_new(void) {
+  int i;
+  for (i = 0; i < model.num_txns; i++) {
+    if (!model.txns[i].used) break;
+  }
+  if (i == model.num_txns) {
+    int old = model.num_txns;
+    model.num_txns = old ? old * 2 : 64;
+    model.txns =
+        (txn_t *)realloc(model.txns, model.num_txns * sizeof(txn_t));
+    memset(model.txns + old, 0, (model.num_txns - old) * sizeof(txn_t));
+  }
+  memset(&model.txns[i], 0, sizeof(txn_t));
+  model.txns[i].used = 1;
+  return i;
+}
+
+static void txn_free(txn_t *txn) {
+  free(txn->wdata);
+  free(txn->wstrb);
+  memset(txn, 0, sizeof(*txn));
+}
+
+static int64_t oldest_start(void) {
+  int64_t oldest = model.now;
+  int i;
+  for (i = 0; i < model.num_txns; i++) {
+    if (model.txns[i].used && model.txns[i].start < oldest)
+      oldest = model.txns[i].start;
+  }
+  return oldest;
+}
+
+/* Drop records that no read can still observe */
+static void line_prune(ref_line_t *line) {
+  int64_t horizon = oldest_start();
+  int i = 0;
+  while (i < line->count) {
+    record_t *record = &line->records[i];
+    int live = 0;
+    int b;
+    for (b = 0; b < LINE_BYTES && !live; b++) {
+      if (((record->mask >> b) & 1) && record->kill[b] >= horizon) live = 1;
+    }
+    if (!live)
+      record_remove(line, i);
+    else
+      i++;
+  }
+}
+
+/* ------------------------------------------------------------------ */
+/* AXI beat addressing                                                 */
+/* ------------------------------------------------------------------ */
+
+/* Give the bus-aligned address of a beat and its active byte lanes */
+static void beat_lanes(const txn_t *txn, int beat, uint64_t *bus_addr,
+                       int *low, int *high) {
+  uint64_t bytes = 1ULL << txn->size;
+  uint64_t aligned = txn->addr & ~(bytes - 1);
+  uint64_t addr;
+  if (txn->burst == 0 || beat == 0) {
+    addr = txn->addr;
+    *low = (int)(addr % BUS_BYTES);
+    *high = (int)((aligned % BUS_BYTES) + bytes - 1);
+  } else {
+    addr = aligned + (uint64_t)beat * bytes;
+    if (txn->burst == 2) {
+      uint64_t total = bytes * (uint64_t)(txn->len + 1);
+      uint64_t boundary = (txn->addr / total) * total;
+      if (addr >= boundary + total) addr -= total;
+    }
+    *low = (int)(addr % BUS_BYTES);
+    *high = *low + (int)bytes - 1;
+  }
+  addr &= ADDR_MASK;
+  *bus_addr = addr & ~(uint64_t)(BUS_BYTES - 1);
+}
+
+/* Split the burst into line visits: runs of beats in one line */
+static void build_visits(txn_t *txn) {
+  int beat;
+  int wrap_len = txn->len == 1 || txn->len == 3 || txn->len == 7 || txn->len == 15;
+  txn->num_visits = 0;
+  txn->refused = txn->burst == 3 || txn->size > 5 ||
+                 (txn->burst == 2 &&
+                  (!wrap_len || txn->addr % (1ULL << txn->size) != 0));
+  if (txn->refused) return;
+  for (beat = 0; beat <= txn->len; beat++) {
+    uint64_t bus_addr;
+    int low;
+    int high;
+    int lane;
+    uint64_t la;
+    visit_t *visit;
+    beat_lanes(txn, beat, &bus_addr, &low, &high);
+    la = bus_addr >> 6;
+    if (txn->num_visits == 0 || txn->visits[txn->num_visits - 1].la != la) {
+      if (txn->num_visits == MAX_VISITS) {
+        printf("ERROR: frb_model: burst at %010" PRIx64 " has too many visits\n",
+               txn->addr);
+        fflush(stdout);
+        return;
+      }
+      visit = &txn->visits[txn->num_visits++];
+      visit->la = la;
+      visit->mask = 0;
+      visit->full = 0;
+    }
+    visit = &txn->visits[txn->num_visits - 1];
+    for (lane = low; lane <= high; lane++) {
+      int offset = (int)((bus_addr % LINE_BYTES) + lane);
+      int enabled = 1;
+      if (txn->is_write) enabled = (txn->wstrb[beat] >> lane) & 1;
+      if (enabled) visit->mask |= 1ULL << offset;
+    }
+  }
+  for (beat = 0; beat < txn->num_visits; beat++) {
+    txn->visits[beat].full = txn->visits[beat].mask == ~0ULL;
+  }
+}
+
+/* ------------------------------------------------------------------ */
+/* Response classes                                                    */
+/* ------------------------------------------------------------------ */
+
+/* Tell whether another open transaction visits the line */
+static int other_open_on_line(const txn_t *self, uint64_t la) {
+  int i;
+  int v;
+  for (i = 0; i < model.num_txns; i++) {
+    const txn_t *txn = &model.txns[i];
+    if (!txn->used || txn == self) continue;
+    for (v = 0; v < txn->num_visits; v++) {
+      if (txn->visits[v].la == la) return 1;
+    }
+  }
+  return 0;
+}
+
+/* 0: cannot fail, 1: may fail, 2: must fail with SLVERR. A FULL write
+   needs no fill of its own but fails with a fill that it merged into. */
+static int visit_fail_class(const txn_t *txn, uint64_t la, int full) {
+  int empty_mask = model.part_mask[txn->part] == 0;
+  map_slot_t *error_slot = map_find(&model.rd_err, la, 0);
+  int fill_error = error_slot != NULL && error_slot->value != NULL;
+  ref_line_t *line;
+  if (!empty_mask && !fill_error) return 0;
+  line = ref_line(la);
+  if (!empty_mask && full) return other_open_on_line(txn, la) ? 1 : 0;
+  return line->resident_time == T_NEVER ? 2 : 1;
+}
+
+static int visit_allocates(int part, uint64_t la, int needs_fill) {
+  map_slot_t *error_slot = map_find(&model.rd_err, la, 0);
+  if (model.part_mask[part] == 0) return 0;
+  return !(needs_fill && error_slot != NULL && error_slot->value != NULL);
+}
+
+static void mark_resident(uint64_t la, long long t) {
+  ref_line_t *line = ref_line(la);
+  if (line->resident_time == T_NEVER) line->resident_time = t;
+}
+
+/* ------------------------------------------------------------------ */
+/* Atomics                                                             */
+/* ------------------------------------------------------------------ */
+
+static int lane_bits(int lane_w) {
+  return lane_w == FRB_LANE_8 ? 8 : lane_w == FRB_LANE_16 ? 16 : 32;
+}
+
+uint64_t frb_model_amo_alu(uint64_t old, uint64_t operand, int bytes, int op,
+                           int lane_w, int add_mode) {
+  int width = lane_bits(lane_w);
+  int lanes = bytes * 8 / width;
+  uint64_t lane_mask = (1ULL << width) - 1;
+  uint64_t result = old;
+  int i;
+  for (i = 0; i < lanes; i++) {
+    int shift = i * width;
+    uint64_t a = (old >> shift) & lane_mask;
+    uint64_t b = (operand >> shift) & lane_mask;
+    int64_t sa = (int64_t)(a << (64 - width)) >> (64 - width);
+    int64_t sb = (int64_t)(b << (64 - width)) >> (64 - width);
+    uint64_t value;
+    if (op == FRB_AMO_ADD) {
+      if (add_mode == FRB_ADD_USAT) {
+        value = a + b;
+        if (value > lane_mask) value = lane_mask;
+      } else if (add_mode == FRB_ADD_SSAT) {
+        int64_t sum = sa + sb;
+        int64_t top = (int64_t)(lane_mask >> 1);
+        if (sum > top) sum = top;
+        if (sum < -top - 1) sum = -top - 1;
+        value = (uint64_t)sum & lane_mask;
+      } else {
+        value = (a + b) & lane_mask;
+      }
+    } else if (op == FRB_AMO_SMAX) {
+      value = sa >= sb ? a : b;
+    } else {
+      value = a >= b ? a : b;
+    }
+    result = (result & ~(lane_mask << shift)) | (value << shift);
+  }
+  return result;
+}
+
+/* Response that the atomic itself fixes, before its line is looked up */
+int frb_model_amo_resp(int atop, long long addr, int len, int size, int burst,
+                       int part) {
+  int type = (atop >> 4) & 3;
+  int op = atop & 7;
+  if (type != 1 && type != 2) return FRB_RESP_SLVERR;
+  if ((atop >> 3) & 1) return FRB_RESP_SLVERR;
+  if (op != FRB_AMO_ADD && op != FRB_AMO_SMAX && op != FRB_AMO_UMAX)
+    return FRB_RESP_SLVERR;
+  if (len != 0 || size > 3 || burst != 1) return FRB_RESP_SLVERR;
+  if ((uint64_t)addr % (1ULL << size)) return FRB_RESP_SLVERR;
+  if ((8 << size) < lane_bits(model.part_lane[part & (NUM_PARTS - 1)]))
+    return FRB_RESP_SLVERR;
+  return FRB_RESP_OKAY;
+}
+
+static int amo_refused(const txn_t *txn) {
+  return !model.amo_built ||
+         frb_model_amo_resp(txn->atop, (long long)txn->addr, txn->len,
+                            txn->size, txn->burst,
+                            txn->part) != FRB_RESP_OKAY;
+}
+
+/* Values a byte may hold at time t for a read that began at start */
+static int byte_candidates(ref_line_t *line, int offset, int64_t start,
+                           int64_t t, uint8_t *values, int limit) {
+  int count = 0;
+  int i;
+  for (i = 0; i < line->count; i++) {
+    record_t *record = &line->records[i];
+    int j;
+    int seen = 0;
+    if (!((record->mask >> offset) & 1)) continue;
+    if (record->issue > t || record->kill[offset] < start) continue;
+    for (j = 0; j < count; j++) {
+      if (values[j] == record->data[offset]) seen = 1;
+    }
+    if (!seen && count < limit) values[count++] = record->data[offset];
+  }
+  return count;
+}
+
+/* ------------------------------------------------------------------ */
+/* Setup                                                               */
+/* ------------------------------------------------------------------ */
+
+void frb_model_init(int seed) {
+  int p;
+  ref_clear();
+  map_clear(&model.mem, 1);
+  map_clear(&model.rd_err, 0);
+  for (p = 0; p < model.num_txns; p++) {
+    if (model.txns[p].used) txn_free(&model.txns[p]);
+  }
+  model.seed = seed;
+  for (p = 0; p < NUM_PARTS; p++) {
+    model.part_mask[p] = 0xffff;
+    model.part_lane[p] = FRB_LANE_32;
+    model.part_mode[p] = FRB_ADD_WRAP;
+  }
+  model.amo_built = 1;
+  model.next_seq = 1;
+  model.now = 0;
+  model.bytes_checked = 0;
+  model.candidates_seen = 0;
+  model.candidates_max = 0;
+}
+
+/* Drop every cached value: memory alone holds the data after a reset */
+void frb_model_reset(void) {
+  int i;
+  for (i = 0; i < model.num_txns; i++) {
+    if (model.txns[i].used) txn_free(&model.txns[i]);
+  }
+  ref_clear();
+}
+
+void frb_model_set_part(int part, int mask, int lane_w, int add_mode) {
+  if (part < 0 || part >= NUM_PARTS) return;
+  model.part_mask[part] = mask & 0xffff;
+  model.part_lane[part] = lane_w;
+  model.part_mode[part] = add_mode;
+}
+
+void frb_model_set_rd_err(long long la, int on) {
+  map_slot_t *slot = map_find(&model.rd_err, (uint64_t)la, 1);
+  slot->value = on ? (void *)1 : NULL;
+}
+
+void frb_model_set_amo_built(int on) { model.amo_built = on; }
+
+/* ------------------------------------------------------------------ */
+/* Memory store                                                        */
+/* ------------------------------------------------------------------ */
+
+void frb_model_mem_read(long long la, int half, svBitVecVal *data) {
+  uint8_t *bytes = mem_line((uint64_t)la) + (half ? BUS_BYTES : 0);
+  int w;
+  for (w = 0; w < BUS_BYTES / 4; w++) {
+    data[w] = (uint32_t)bytes[4 * w] | ((uint32_t)bytes[4 * w + 1] << 8) |
+              ((uint32_t)bytes[4 * w + 2] << 16) |
+              ((uint32_t)bytes[4 * w + 3] << 24);
+  }
+}
+
+void frb_model_mem_write(long long la, int half, const svBitVecVal *data,
+                         const svBitVecVal *strb) {
+  uint8_t *bytes = mem_line((uint64_t)la) + (half ? BUS_BYTES : 0);
+  int b;
+  for (b = 0; b < BUS_BYTES; b++) {
+    if ((strb[0] >> b) & 1) bytes[b] = (uint8_t)(data[b / 4] >> (8 * (b % 4)));
+  }
+}
+
+/* A failed write-back leaves memory as it was, and the cache no longer
+   holds the line, so the memory contents become the newest value. */
+void frb_model_wb_lost(long long la, long long t_aw, long long t_b) {
+  ref_line_t *line = ref_line((uint64_t)la);
+  record_t *lost;
+  int i;
+  int b;
+  model.now = t_b;
+  lost = record_add(line);
+  memcpy(lost->data, mem_line((uint64_t)la), LINE_BYTES);
+  lost->mask = ~0ULL;
+  lost->issue = t_aw;
+  lost->done = t_b;
+  lost->stream = -1;
+  lost->seq = model.next_seq++;
+  for (i = 0; i < line->count - 1; i++) {
+    record_t *record = &line->records[i];
+    if (record->done != T_NEVER && record->done < t_aw) {
+      for (b = 0; b < LINE_BYTES; b++) {
+        if (record->kill[b] == T_NEVER) record->kill[b] = t_b;
+      }
+    }
+  }
+  line_prune(line);
+}
+
+/* ------------------------------------------------------------------ */
+/* Reads                                                               */
+/* ------------------------------------------------------------------ */
+
+int frb_model_rd_begin(int port, int id, long long addr, int len, int size,
+                       int burst, int part, int lock, long long t) {
+  int handle = txn_new();
+  txn_t *txn = &model.txns[handle];
+  int v;
+  model.now = t;
+  txn->port = port;
+  txn->id = id;
+  txn->addr = (uint64_t)addr;
+  txn->len = len;
+  txn->size = size;
+  txn->burst = burst;
+  txn->part = part & (NUM_PARTS - 1);
+  txn->lock = lock;
+  txn->start = t;
+  build_visits(txn);
+  for (v = 0; v < txn->num_visits; v++) {
+    if (visit_allocates(txn->part, txn->visits[v].la, 1))
+      mark_resident(txn->visits[v].la, t);
+  }
+  return handle;
+}
+
+int frb_model_rd_beat(int handle, int beat, const svBitVecVal *data, int resp,
+                      long long t) {
+  txn_t *txn = txn_get(handle);
+  uint64_t bus_addr;
+  int low;
+  int high;
+  int lane;
+  int errors = 0;
+  int fail_class;
+  ref_line_t *line;
+  if (!txn) return 1;
+  model.now = t;
+  if (txn->refused) {
+    if (resp == FRB_RESP_SLVERR) return 0;
+    printf("frb_model: port %d id %02x addr %010" PRIx64
+           " len %d size %d burst %d: illegal burst answered %d, not SLVERR\n",
+           txn->port, txn->id, txn->addr, txn->len, txn->size, txn->burst,
+           resp);
+    fflush(stdout);
+    return 1;
+  }
+  beat_lanes(txn, beat, &bus_addr, &low, &high);
+  fail_class = visit_fail_class(txn, bus_addr >> 6, 0);
+  if (resp == FRB_RESP_SLVERR) {
+    if (fail_class == 0) {
+      printf("frb_model: port %d id %02x addr %010" PRIx64
+             " beat %d: SLVERR where OKAY is required\n",
+             txn->port, txn->id, txn->addr, beat);
+      errors++;
+    }
+    fflush(stdout);
+    return errors;
+  }
+  if (resp != FRB_RESP_OKAY) {
+    printf("frb_model: port %d id %02x addr %010" PRIx64
+           " beat %d: response %d not allowed\n",
+           txn->port, txn->id, txn->addr, beat, resp);
+    fflush(stdout);
+    return 1;
+  }
+  if (fail_class == 2) {
+    printf("frb_model: port %d id %02x addr %010" PRIx64
+           " beat %d: OKAY where SLVERR is required\n",
+           txn->port, txn->id, txn->addr, beat);
+    errors++;
+  }
+  line = ref_line(bus_addr >> 6);
+  for (lane = low; lane <= high; lane++) {
+    int offset = (int)((bus_addr % LINE_BYTES) + lane);
+    uint8_t got = (uint8_t)(data[lane / 4] >> (8 * (lane % 4)));
+    uint8_t values[256];
+    int count = byte_candidates(line, offset, txn->start, t, values, 256);
+    int j;
+    int match = 0;
+    model.bytes_checked++;
+    model.candidates_seen += (uint64_t)count;
+    if (count > model.candidates_max) model.candidates_max = count;
+    for (j = 0; j < count; j++) {
+      if (values[j] == got) match = 1;
+    }
+    if (!match) {
+      if (errors < REPORT_LIMIT) {
+        printf("frb_model: port %d id %02x addr %010" PRIx64
+               " len %d size %d burst %d beat %d: byte %010" PRIx64
+               " read %02x, expected",
+               txn->port, txn->id, txn->addr, txn->len, txn->size,
+               txn->burst, beat, (bus_addr + (uint64_t)lane), got);
+        for (j = 0; j < count && j < 16; j++) printf(" %02x", values[j]);
+        printf(count > 16 ? " and %d more\n" : "\n", count - 16);
+      }
+      errors++;
+    }
+  }
+  fflush(stdout);
+  return errors;
+}
+
+void frb_model_rd_end(int handle) {
+  txn_t *txn = txn_get(handle);
+  if (txn) txn_free(txn);
+}
+
+/* ------------------------------------------------------------------ */
+/* Writes and atomics                                                  */
+/* ------------------------------------------------------------------ */
+
+int frb_model_wr_begin(int port, int id, long long addr, int len, int size,
+                       int burst, int part, int lock, int atop) {
+  int handle = txn_new();
+  txn_t *txn = &model.txns[handle];
+  txn->is_write = 1;
+  txn->port = port;
+  txn->id = id;
+  txn->addr = (uint64_t)addr;
+  txn->len = len;
+  txn->size = size;
+  txn->burst = burst;
+  txn->part = part & (NUM_PARTS - 1);
+  txn->lock = lock;
+  txn->atop = atop;
+  txn->start = T_NEVER;
+  txn->needs_r = ((atop >> 4) & 3) >= 2;
+  txn->wdata = (uint8_t *)calloc((size_t)(len + 1) * BUS_BYTES, 1);
+  txn->wstrb = (uint32_t *)calloc((size_t)(len + 1), sizeof(uint32_t));
+  return handle;
+}
+
+void frb_model_wr_data(int handle, int beat, const svBitVecVal *data,
+                       const svBitVecVal *strb) {
+  txn_t *txn = txn_get(handle);
+  int b;
+  if (!txn || beat > txn->len) return;
+  for (b = 0; b < BUS_BYTES; b++) {
+    txn->wdata[beat * BUS_BYTES + b] = (uint8_t)(data[b / 4] >> (8 * (b % 4)));
+  }
+  txn->wstrb[beat] = strb[0];
+}
+
+static void amo_issue(txn_t *txn, long long t) {
+  int bytes = 1 << txn->size;
+  int offset = (int)(txn->addr % LINE_BYTES);
+  int lane = (int)(txn->addr % BUS_BYTES);
+  ref_line_t *line = ref_line(txn->addr >> 6);
+  uint64_t old = 0;
+  uint64_t operand = 0;
+  uint64_t result;
+  record_t *record;
+  int b;
+  if (amo_refused(txn)) return;
+
+  /* Take the old value, which must be unique */
+  for (b = 0; b < bytes; b++) {
+    uint8_t values[8];
+    int count = byte_candidates(line, offset + b, t, t, values, 8);
+    if (count != 1) {
+      txn->amo_ambiguous = 1;
+      return;
+    }
+    txn->amo_old[b] = values[0];
+    old |= (uint64_t)values[0] << (8 * b);
+    operand |= (uint64_t)txn->wdata[lane + b] << (8 * b);
+  }
+  txn->amo_known = 1;
+  result = frb_model_amo_alu(old, operand, bytes, txn->atop & 7,
+                             model.part_lane[txn->part],
+                             model.part_mode[txn->part]);
+
+  /* Record the new value like a write */
+  record = record_add(line);
+  for (b = 0; b < bytes; b++) {
+    record->data[offset + b] = (uint8_t)(result >> (8 * b));
+    record->mask |= 1ULL << (offset + b);
+  }
+  record->issue = t;
+  record->stream = txn->port;
+  record->seq = txn->seq;
+}
+
+void frb_model_wr_issue(int handle, long long t) {
+  txn_t *txn = txn_get(handle);
+  int v;
+  if (!txn || txn->issued) return;
+  model.now = t;
+  txn->issued = 1;
+  txn->start = t;
+  txn->seq = model.next_seq++;
+  build_visits(txn);
+
+  /* Mark lines that this write may allocate */
+  for (v = 0; v < txn->num_visits && !(txn->atop != 0 && amo_refused(txn));
+       v++) {
+    int needs_fill = txn->atop != 0 || !txn->visits[v].full;
+    if (visit_allocates(txn->part, txn->visits[v].la, needs_fill))
+      mark_resident(txn->visits[v].la, t);
+  }
+
+  if (txn->atop != 0) {
+    amo_issue(txn, t);
+    return;
+  }
+
+  /* Add one record for each line written */
+  for (v = 0; v < txn->num_visits; v++) {
+    ref_line_t *line = ref_line(txn->visits[v].la);
+    int index = record_find(line, txn->seq, txn->port);
+    record_t *record;
+    if (!txn->visits[v].mask) continue;
+    if (index < 0) {
+      record = record_add(line);
+      record->issue = t;
+      record->stream = txn->port;
+      record->seq = txn->seq;
+    } else {
+      record = &line->records[index];
+    }
+    record->mask |= txn->visits[v].mask;
+  }
+
+  /* Apply beats in order, so a FIXED burst keeps its last beat */
+  for (v = 0; v <= txn->len; v++) {
+    uint64_t bus_addr;
+    int low;
+    int high;
+    int lane;
+    ref_line_t *line;
+    int index;
+    beat_lanes(txn, v, &bus_addr, &low, &high);
+    line = ref_line(bus_addr >> 6);
+    index = record_find(line, txn->seq, txn->port);
+    if (index < 0) continue;
+    for (lane = low; lane <= high; lane++) {
+      if ((txn->wstrb[v] >> lane) & 1) {
+        line->records[index].data[(bus_addr % LINE_BYTES) + lane] =
+            txn->wdata[v * BUS_BYTES + lane];
+      }
+    }
+  }
+}
+
+/* Close a record at its response and let it replace older records */
+static void record_complete(ref_line_t *line, int index, int uncertain,
+                            long long t) {
+  record_t *done = &line->records[index];
+  int i;
+  int b;
+  done->done = t;
+  done->uncertain = uncertain;
+  if (uncertain) return;
+  for (i = 0; i < line->count; i++) {
+    record_t *record = &line->records[i];
+    int ordered;
+    if (i == index) continue;
+    ordered = (record->done != T_NEVER && record->done < done->issue) ||
+              (record->stream >= 0 && record->stream == done->stream &&
+               record->seq < done->seq);
+    if (!ordered) continue;
+    for (b = 0; b < LINE_BYTES; b++) {
+      if (((record->mask & done->mask) >> b) & 1) {
+        if (record->kill[b] == T_NEVER) record->kill[b] = t;
+      }
+    }
+  }
+}
+
+int frb_model_wr_resp(int handle, int resp, long long t) {
+  txn_t *txn = txn_get(handle);
+  int must_fail = 0;
+  int may_fail = 0;
+  int errors = 0;
+  int classes[MAX_VISITS];
+  int v;
+  if (!txn) return 1;
+  model.now = t;
+  if (!txn->issued) {
+    printf("frb_model: port %d id %02x: write response before its address\n",
+           txn->port, txn->id);
+    fflush(stdout);
+    txn_free(txn);
+    return 1;
+  }
+
+  /* Work out which responses are allowed */
+  for (v = 0; v < txn->num_visits; v++) {
+    int needs_fill = txn->atop != 0 || !txn->visits[v].full;
+    classes[v] = visit_fail_class(txn, txn->visits[v].la, !needs_fill);
+    if (classes[v] == 2) must_fail = 1;
+    if (classes[v] >= 1) may_fail = 1;
+  }
+  if (txn->refused) {
+    must_fail = 1;
+    may_fail = 1;
+  }
+  if (txn->atop != 0) {
+    if (amo_refused(txn)) {
+      must_fail = 1;
+      may_fail = 1;
+    }
+    if (txn->amo_ambiguous) {
+      printf("frb_model: port %d id %02x addr %010" PRIx64
+             ": atomic on a byte with several possible values, result "
+             "cannot be predicted\n",
+             txn->port, txn->id, txn->addr);
+      errors++;
+    }
+  }
+  if (resp == FRB_RESP_OKAY && must_fail) {
+    printf("frb_model: port %d id %02x addr %010" PRIx64
+           " atop %02x: BRESP OKAY where SLVERR is required\n",
+           txn->port, txn->id, txn->addr, txn->atop);
+    errors++;
+  } else if (resp == FRB_RESP_SLVERR && !may_fail) {
+    printf("frb_model: port %d id %02x addr %010" PRIx64
+           " atop %02x: BRESP SLVERR where OKAY is required\n",
+           txn->port, txn->id, txn->addr, txn->atop);
+    errors++;
+  } else if (resp != FRB_RESP_OKAY && resp != FRB_RESP_SLVERR) {
+    printf("frb_model: port %d id %02x addr %010" PRIx64
+           ": BRESP %d not allowed\n",
+           txn->port, txn->id, txn->addr, resp);
+    errors++;
+  }
+
+  /* Close the records: a refused visit changes nothing */
+  for (v = 0; v < txn->num_visits; v++) {
+    ref_line_t *line = ref_line(txn->visits[v].la);
+    int index = record_find(line, txn->seq, txn->port);
+    if (index < 0) continue;
+    if (resp == FRB_RESP_SLVERR && (classes[v] == 2 || txn->atop != 0)) {
+      record_remove(line, index);
+    } else {
+      record_complete(line, index, resp == FRB_RESP_SLVERR && classes[v] == 1,
+                      t);
+    }
+  }
+  for (v = 0; v < txn->num_visits; v++) line_prune(ref_line(txn->visits[v].la));
+  txn->got_b = 1;
+  if (!txn->needs_r || txn->got_r) txn_free(txn);
+  fflush(stdout);
+  return errors;
+}
+
+/* Check an R beat of an atomic: an AtomicLoad carries the old value */
+int frb_model_amo_rdata(int handle, int beat, const svBitVecVal *data,
+                        int resp, int last) {
+  txn_t *txn = txn_get(handle);
+  int errors = 0;
+  int beats;
+  int bytes;
+  int lane;
+  int b;
+  int fail_class;
+  if (!txn) return 1;
+  beats = ((txn->atop >> 4) & 3) == 3 && (txn->atop & 0xf) == 1
+              ? (txn->len + 2) / 2
+              : txn->len + 1;
+  if (!txn->needs_r || txn->got_r || beat >= beats) {
+    printf("frb_model: port %d id %02x: unexpected atomic R beat %d\n",
+           txn->port, txn->id, beat);
+    fflush(stdout);
+    return 1;
+  }
+  if (last != (beat == beats - 1)) {
+    printf("frb_model: port %d id %02x: atomic RLAST %d on beat %d of %d\n",
+           txn->port, txn->id, last, beat, beats);
+    errors++;
+  }
+  if (beat == beats - 1) txn->got_r = 1;
+  bytes = 1 << (txn->size > 3 ? 3 : txn->size);
+  lane = (int)(txn->addr % BUS_BYTES);
+  fail_class = amo_refused(txn) || txn->refused
+                   ? 2
+                   : visit_fail_class(txn, txn->addr >> 6, 0);
+  if (resp == FRB_RESP_OKAY && fail_class == 2) {
+    printf("frb_model: port %d id %02x addr %010" PRIx64
+           " atop %02x: RRESP OKAY where SLVERR is required\n",
+           txn->port, txn->id, txn->addr, txn->atop);
+    errors++;
+  } else if (resp == FRB_RESP_SLVERR && fail_class == 0) {
+    printf("frb_model: port %d id %02x addr %010" PRIx64
+           " atop %02x: RRESP SLVERR where OKAY is required\n",
+           txn->port, txn->id, txn->addr, txn->atop);
+    errors++;
+  } else if (resp != FRB_RESP_OKAY && resp != FRB_RESP_SLVERR) {
+    printf("frb_model: port %d id %02x: RRESP %d not allowed\n", txn->port,
+           txn->id, resp);
+    errors++;
+  }
+  if (resp == FRB_RESP_OKAY && txn->amo_known && beat == 0) {
+    for (b = 0; b < bytes; b++) {
+      int at = lane + b;
+      uint8_t got = (uint8_t)(data[at / 4] >> (8 * (at % 4)));
+      if (got != txn->amo_old[b]) {
+        printf("frb_model: port %d id %02x addr %010" PRIx64
+               ": AtomicLoad byte %d returned %02x, old value %02x\n",
+               txn->port, txn->id, txn->addr, b, got, txn->amo_old[b]);
+        errors++;
+      }
+    }
+  }
+  if (txn->got_r && txn->got_b) txn_free(txn);
+  fflush(stdout);
+  return errors;
+}
+
+/* ------------------------------------------------------------------ */
+/* Queries                                                             */
+/* ------------------------------------------------------------------ */
+
+int frb_model_outstanding(void) {
+  int count = 0;
+  int i;
+  for (i = 0; i < model.num_txns; i++) count += model.txns[i].used;
+  return count;
+}
+
+/* Snapshot the lines that the model holds, for the final read-back */
+int frb_model_touched_count(void) {
+  size_t i;
+  free(model.touched);
+  model.touched = (uint64_t *)malloc((model.ref.count + 1) * sizeof(uint64_t));
+  model.num_touched = 0;
+  for (i = 0; i < model.ref.capacity; i++) {
+    if (model.ref.slots[i].used) model.touched[model.num_touched++] = model.ref.slots[i].key;
+  }
+  return model.num_touched;
+}
+
+long long frb_model_touched_la(int index) {
+  if (index < 0 || index >= model.num_touched) return -1;
+  return (int64_t)model.touched[index];
+}
+
+/* Say how many values the checked bytes were allowed to hold */
+void frb_model_report(void) {
+  printf("frb_model: %" PRIu64 " read bytes checked, %.3f allowed values a byte on average, "
+         "%d at most\n",
+         model.bytes_checked,
+         model.bytes_checked ? (double)model.candidates_seen / (double)model.bytes_checked : 0.0,
+         model.candidates_max);
+  fflush(stdout);
+}
