@@ -79,6 +79,7 @@ module frb_regs
   logic                                           access;
   logic                                           write;
   logic        [      WORD_W-1:0]                 word;
+  reg_decode_t                                    decode_setup;
   reg_decode_t                                    decode;
   logic        [  APB_DATA_W-1:0]                 byte_mask;
   logic        [  APB_DATA_W-1:0]                 read_value;
@@ -113,24 +114,34 @@ module frb_regs
   assign word = apb_paddr[APB_ADDR_W-1:2];
 
   always_comb begin
-    decode = '{sel: SEL_NONE, index: '0, read_only: 1'b0};
+    decode_setup = '{sel: SEL_NONE, index: '0, read_only: 1'b0};
     if (word[WORD_W-1:3] == PART_MASK_GROUP) begin
-      decode = '{sel: SEL_PART_MASK, index: word[2:0], read_only: 1'b0};
+      decode_setup = '{sel: SEL_PART_MASK, index: word[2:0], read_only: 1'b0};
     end else if (word[WORD_W-1:3] == PART_MODE_GROUP) begin
-      decode = '{sel: SEL_PART_MODE, index: word[2:0], read_only: 1'b0};
+      decode_setup = '{sel: SEL_PART_MODE, index: word[2:0], read_only: 1'b0};
     end else begin
       case (word)
-        WORD_ID:           decode = '{sel: SEL_ID, index: '0, read_only: 1'b1};
-        WORD_STATUS:       decode = '{sel: SEL_STATUS, index: '0, read_only: 1'b1};
-        WORD_IRQ_STATUS:   decode = '{sel: SEL_IRQ_STATUS, index: '0, read_only: 1'b0};
-        WORD_IRQ_ENABLE:   decode = '{sel: SEL_IRQ_ENABLE, index: '0, read_only: 1'b0};
-        WORD_CNT_HIT:      decode = '{sel: SEL_COUNTER, index: CNT_HIT, read_only: 1'b1};
-        WORD_CNT_MISS:     decode = '{sel: SEL_COUNTER, index: CNT_MISS, read_only: 1'b1};
-        WORD_CNT_WB:       decode = '{sel: SEL_COUNTER, index: CNT_WB, read_only: 1'b1};
-        WORD_CNT_WB_ERR:   decode = '{sel: SEL_COUNTER, index: CNT_WB_ERR, read_only: 1'b1};
-        WORD_CNT_FILL_ERR: decode = '{sel: SEL_COUNTER, index: CNT_FILL_ERR, read_only: 1'b1};
-        default:           decode = '{sel: SEL_NONE, index: '0, read_only: 1'b0};
+        WORD_ID: decode_setup = '{sel: SEL_ID, index: '0, read_only: 1'b1};
+        WORD_STATUS: decode_setup = '{sel: SEL_STATUS, index: '0, read_only: 1'b1};
+        WORD_IRQ_STATUS: decode_setup = '{sel: SEL_IRQ_STATUS, index: '0, read_only: 1'b0};
+        WORD_IRQ_ENABLE: decode_setup = '{sel: SEL_IRQ_ENABLE, index: '0, read_only: 1'b0};
+        WORD_CNT_HIT: decode_setup = '{sel: SEL_COUNTER, index: CNT_HIT, read_only: 1'b1};
+        WORD_CNT_MISS: decode_setup = '{sel: SEL_COUNTER, index: CNT_MISS, read_only: 1'b1};
+        WORD_CNT_WB: decode_setup = '{sel: SEL_COUNTER, index: CNT_WB, read_only: 1'b1};
+        WORD_CNT_WB_ERR: decode_setup = '{sel: SEL_COUNTER, index: CNT_WB_ERR, read_only: 1'b1};
+        WORD_CNT_FILL_ERR:
+        decode_setup = '{sel: SEL_COUNTER, index: CNT_FILL_ERR, read_only: 1'b1};
+        default: decode_setup = '{sel: SEL_NONE, index: '0, read_only: 1'b0};
       endcase
+    end
+  end
+
+  // Hold the decode from the setup phase, so the access phase starts from a flop
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      decode <= '{sel: SEL_NONE, index: '0, read_only: 1'b0};
+    end else if (apb_psel && !apb_penable) begin
+      decode <= decode_setup;
     end
   end
 
