@@ -14,6 +14,8 @@ class frb_tb_env;
   int checks;
   longint next_tag;
   bit traffic_done;
+  bit miss_stop;
+  frb_tb_txn miss_bursts[$];
 
   function new(virtual frb_tb_ctrl_if ctrl, virtual frb_tb_axi_if s0, virtual frb_tb_axi_if s1,
                virtual frb_tb_maxi_if m, virtual frb_tb_apb_if apb_vif);
@@ -887,6 +889,137 @@ class frb_tb_env;
                 ));
   endtask
 
+  // Give the first line of a fresh 4 KiB page, spread over the sets
+  function longint fresh_page();
+    return fresh_la(0, 16 * $urandom_range(SETS_FULL / 16 - 1)) & ~longint'(63);
+  endfunction
+
+  // Keep one port full of long reads to fresh pages until told to stop
+  task feed_misses(int index);
+    frb_tb_txn txn;
+    int lines;
+    for (int count = 0; !miss_stop; count++) begin
+      lines = $urandom_range(64, 16);
+      txn   = burst(0, fresh_page() * LINE_BYTES, 2 * lines - 1, 5, BURST_INCR, 0, count % 256);
+      port[index].send(txn);
+      miss_bursts.push_back(txn);
+    end
+  endtask
+
+  // Count R bytes taken at the memory port over a window after the first fill
+  task measure_fills(int warmup, int window, output longint bytes, output real in_flight_mean);
+    longint first_fill;
+    longint start;
+    longint in_flight;
+    longint in_flight_sum;
+    bit beat;
+    first_fill = -1;
+    start = -1;
+    in_flight = 0;
+    in_flight_sum = 0;
+    bytes = 0;
+    forever begin
+      @(posedge ctrl.clk);
+      beat = mem.vif.rvalid && mem.vif.rready;
+      if (mem.vif.arvalid && mem.vif.arready) in_flight++;
+      if (beat && mem.vif.rlast) in_flight--;
+
+      // Open the window once the first fills are back
+      if (beat && first_fill < 0) begin
+        first_fill = now();
+        $display("[%0d] first fill beat at the memory port, %0d reads in flight", now(), in_flight);
+      end
+      if (first_fill >= 0 && start < 0 && now() >= first_fill + warmup) begin
+        start = now();
+        $display("[%0d] window of %0d cycles opens", now(), window);
+      end
+
+      // Sum beats and reads in flight
+      if (start >= 0) begin
+        if (now() >= start + window) break;
+        if (beat) bytes += DATA_W / 8;
+        in_flight_sum += in_flight;
+        if (now() > start && (now() - start) % 2000 == 0) begin
+          $display("[%0d] %0d bytes filled in %0d cycles", now(), bytes, now() - start);
+        end
+      end
+    end
+    in_flight_mean = real'(in_flight_sum) / real'(window);
+  endtask
+
+  // Fill bandwidth at the memory port with every slice missing
+  task test_fill_bandwidth();
+    real target_gbps = 16.0;
+    real clock_mhz = 400.0;
+    int warmup;
+    int window;
+    longint bytes;
+    real in_flight_mean;
+    real bytes_per_cycle;
+    real gbps;
+    longint la;
+    int lines;
+    int refetched;
+    warmup = knob("fill_warmup", 200);
+    window = knob("fill_window", 8000);
+
+    // Take every R beat at once on both ports
+    for (int i = 0; i < 2; i++) begin
+      port[i].ar_gap_pct = 0;
+      port[i].rready_pct = 100;
+      port[i].max_outstanding = 16;
+    end
+
+    // Stream misses while the window runs
+    miss_stop = 0;
+    fork
+      feed_misses(0);
+      feed_misses(1);
+      begin
+        measure_fills(warmup, window, bytes, in_flight_mean);
+        miss_stop = 1;
+      end
+    join
+    wait_idle();
+    wait_memory_idle();
+    $display("[%0d] traffic done: %0d bursts, %0d + %0d transactions", now(), miss_bursts.size(),
+             port[0].completed, port[1].completed);
+
+    // Report the figure against the target
+    bytes_per_cycle = real'(bytes) / real'(window);
+    gbps = bytes_per_cycle * clock_mhz / 1000.0;
+    $display(
+        "fill bandwidth: %0.2f bytes/cycle, %0.2f GB/s at %0.0f MHz over %0d cycles (target %0.1f GB/s)",
+        bytes_per_cycle, gbps, clock_mhz, window, target_gbps);
+    $display("reads in flight at the memory port: %0.1f on average, %0d MSHRs in the block",
+             in_flight_mean, NUM_SLICES * NUM_MSHRS);
+
+    // Read every line from memory once and count each visit as a miss
+    lines = 0;
+    refetched = 0;
+    foreach (miss_bursts[i]) begin
+      for (int line = 0; line < (miss_bursts[i].len + 1) / 2; line++) begin
+        la = longint'(miss_bursts[i].addr) / LINE_BYTES + line;
+        if (mem.reads_of(la) != 1) refetched++;
+        lines++;
+      end
+    end
+    expect_true(refetched == 0 && mem.reads == lines, $sformatf(
+                "%0d memory reads for %0d fresh lines, %0d lines not read exactly once",
+                mem.reads,
+                lines,
+                refetched
+                ));
+    expect_true(port[0].slverr_count + port[1].slverr_count == 0, "SLVERR on a read miss");
+    expect_reg(REG_CNT_MISS, lines, "CNT_MISS after the miss stream");
+    expect_reg(REG_CNT_HIT, 0, "CNT_HIT after the miss stream");
+    final_check();
+
+    // Judge the figure last, because Verilator stops at the first failed check
+    expect_true(gbps >= target_gbps, $sformatf(
+                "fill bandwidth %0.2f GB/s is below the target of %0.1f GB/s", gbps, target_gbps));
+  endtask
+
   // Digest and stash streams with the engines off
   task test_streams();
     int digests;
@@ -958,6 +1091,7 @@ class frb_tb_env;
       "top_two_miss_set": test_two_miss_set();
       "top_retry_block": test_retry_block();
       "top_hit_latency": test_hit_latency();
+      "top_fill_bandwidth": test_fill_bandwidth();
       "top_streams": test_streams();
       default: expect_true(0, $sformatf("no test named %s", name));
     endcase
