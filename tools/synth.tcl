@@ -1,0 +1,156 @@
+# gatesyn synthesis of frb_top to ASAP7
+
+lassign $argv out_dir file_list sdc_file sets
+set flop_limit 12000
+set slices 4
+
+set lib_dir $::env(FLOW_HOME)/platforms/asap7/lib/NLDM
+set cell_libs [list \
+  $lib_dir/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
+  $lib_dir/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
+  $lib_dir/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
+  $lib_dir/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
+  $lib_dir/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz]
+
+# Read the sources named by the file list
+proc list_sources {file_list} {
+  set sources {}
+  set handle [open $file_list]
+  foreach line [split [read $handle] "\n"] {
+    set line [string trim $line]
+    if {$line eq "" || [string match "#*" $line] || [string match "//*" $line]} {
+      continue
+    }
+    if {[string match "-f *" $line]} {
+      lappend sources {*}[list_sources [string trim [string range $line 3 end]]]
+    } else {
+      lappend sources $line
+    }
+  }
+  close $handle
+  return $sources
+}
+set sources [list_sources $file_list]
+
+# Find the macros that the RAM wrappers use
+set macros {}
+foreach source $sources {
+  set handle [open $source]
+  set text [read $handle]
+  close $handle
+  foreach {match name} [regexp -all -inline {\m(fake(?:ram7|regfile)_[0-9]+x[0-9]+)\M} $text] {
+    if {[lsearch -exact $macros $name] < 0} {
+      lappend macros $name
+    }
+  }
+}
+set macro_libs {}
+foreach macro [lsort $macros] {
+  lappend macro_libs $lib_dir/$macro.lib
+}
+puts "synth: macros [lsort $macros]"
+
+# Read libraries, macros last, and the design
+read_liberty {*}$cell_libs {*}$macro_libs
+set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
+set parameters {}
+if {$sets ne ""} {
+  set parameters [list -parameter SETS=$sets]
+}
+read_rtl -top frb_top -ignore_assertions {*}$parameters {*}$sources
+set_design_rules -same_polarity
+read_sdc $sdc_file
+
+# Build the netlist
+synthesize
+report_results
+write_netlist $out_dir/frb_top.v
+write_netlist -flat $out_dir/frb_top_flat.v
+
+# Report timing: the layout estimate counts buffers on wide nets, the ideal-clock report does not
+report_checks -path_count 10 -digits 1 > $out_dir/paths.txt
+report_estimate -path_count 4 > $out_dir/estimate.txt
+set handle [open $out_dir/estimate.txt]
+set estimate_slack ""
+foreach {match slack} [regexp -all -inline {slack (-?[0-9.]+)} [read $handle]] {
+  if {$estimate_slack eq "" || $slack < $estimate_slack} {
+    set estimate_slack $slack
+  }
+}
+close $handle
+set report [open $out_dir/timing.txt w]
+puts $report "worst setup slack, layout estimate (ps): $estimate_slack"
+puts $report "worst setup slack, ideal clocks and unbuffered nets (ps): [worst_slack -max]"
+puts $report "total negative setup slack, ideal clocks and unbuffered nets (ps): [total_negative_slack -max]"
+close $report
+stat > $out_dir/cells.txt
+report_memories > $out_dir/memories.txt
+
+# Count flops per slice instance in the flat netlist
+set counts [dict create]
+set units [dict create]
+set latches 0
+set handle [open $out_dir/frb_top_flat.v]
+while {[gets $handle line] >= 0} {
+  if {![regexp {^\s*(\S+)\s+(\S+)\s*\(} $line -> cell instance]} {
+    continue
+  }
+  if {[regexp {^(DHL|DLL)} $cell]} {
+    incr latches
+  }
+  if {![regexp {^(DFF|SDF)} $cell]} {
+    continue
+  }
+  set owner top
+  regexp {^\\?g_slice\[([0-9]+)\]\.u_slice\.} $instance -> owner
+  dict incr counts $owner
+  set unit top
+  regexp {^\\?((?:g_slice\[0\]\.u_slice\.|g_port\[[0-9]\]\.)?u_[a-z_]+)} $instance -> unit
+  if {$owner eq "top" || $owner eq "0"} {
+    dict incr units $unit
+  }
+}
+close $handle
+
+set total 0
+set result pass
+set report [open $out_dir/flops.txt w]
+puts $report [format "%-24s %8s %8s" "where" "flops" "limit"]
+for {set i 0} {$i < $slices} {incr i} {
+  set count [expr {[dict exists $counts $i] ? [dict get $counts $i] : 0}]
+  incr total $count
+  set mark [expr {$count < $flop_limit ? "" : "over"}]
+  if {$mark ne ""} { set result fail }
+  puts $report [format "%-24s %8d %8d %s" "slice $i" $count $flop_limit $mark]
+}
+set outside [expr {[dict exists $counts top] ? [dict get $counts top] : 0}]
+incr total $outside
+set per_slice [expr {$total / double($slices)}]
+set mark [expr {$per_slice < $flop_limit ? "" : "over"}]
+if {$mark ne ""} { set result fail }
+puts $report [format "%-24s %8d" "outside the slices" $outside]
+puts $report [format "%-24s %8d" "whole block" $total]
+puts $report [format "%-24s %8.0f %8d %s" "whole block / $slices" $per_slice $flop_limit $mark]
+puts $report [format "%-24s %8d" "latches" $latches]
+puts $report ""
+puts $report [format "%-40s %8s" "unit (slice 0 and shared)" "flops"]
+foreach unit [lsort [dict keys $units]] {
+  puts $report [format "%-40s %8d" $unit [dict get $units $unit]]
+}
+close $report
+
+set handle [open $out_dir/flops.txt]
+puts [read $handle]
+close $handle
+set handle [open $out_dir/timing.txt]
+puts [read $handle]
+close $handle
+if {$latches > 0} { set result fail }
+if {$estimate_slack eq "" || $estimate_slack < 0} {
+  puts "synth: the clock is missed by the layout estimate"
+  set result fail
+}
+puts "synth: $result"
+if {$result ne "pass"} {
+  exit 1
+}
