@@ -1,0 +1,76 @@
+# Fribourg-LLC build and checks
+
+SHELL := bash
+.SHELLFLAGS := -o pipefail -c
+
+BUILD ?= build
+JOBS ?= $(shell nproc)
+VERILATOR ?= 1
+RTL_F := rtl/frb_rtl.f
+SIM_F := rtl/frb_sim.f
+LAYOUT_SETS := 64
+TEST_LISTS := $(wildcard dv/*/tests.txt dv/unit/*/tests.txt)
+
+.DEFAULT_GOAL := all
+
+include tools/flow.mk
+
+RUN_TESTS := dv/run_tests.sh --out $(BUILD)/test --jobs $(JOBS)
+
+.PHONY: all lint lint-lists test test-verilator elab synth mutants model clean tools-check tool-versions
+
+all: lint test elab
+
+# Every source must be in a file list
+lint-lists:
+	@for f in rtl/*.sv; do \
+	  grep -qx "$$f" $(RTL_F) || { echo "$$f is missing from $(RTL_F)"; exit 1; }; \
+	done
+	@for f in $(wildcard rtl/sim/*.sv rtl/chk/*.sv); do \
+	  grep -qx "$$f" $(SIM_F) || { echo "$$f is missing from $(SIM_F)"; exit 1; }; \
+	done
+	@for f in $$(grep -v '^-' $(RTL_F) $(SIM_F) | cut -d: -f2); do \
+	  [ -f "$$f" ] || { echo "$$f is listed but missing"; exit 1; }; \
+	done
+
+lint: lint-lists
+	@echo "lint: Verilator, full size"
+	verilator --lint-only -Wall lint/verilator.vlt --top-module frb_top -f $(SIM_F)
+	@echo "lint: Verilator, $(LAYOUT_SETS) sets"
+	verilator --lint-only -Wall lint/verilator.vlt --top-module frb_top -GSETS=$(LAYOUT_SETS) -f $(SIM_F)
+	@echo "lint: slang, full size"
+	slang --quiet -Wextra -Wundriven-port -Werror --top frb_top -f $(SIM_F)
+	@echo "lint: slang, $(LAYOUT_SETS) sets"
+	slang --quiet -Wextra -Wundriven-port -Werror --top frb_top -G SETS=$(LAYOUT_SETS) -f $(SIM_F)
+	@echo "lint passed"
+
+test:
+	$(RUN_TESTS) --sim $(SIM_RUN) $(if $(filter 1,$(VERILATOR)),--verilator) $(TEST_LISTS)
+
+test-verilator:
+	$(RUN_TESTS) --no-sim --verilator $(TEST_LISTS)
+
+elab:
+	$(ELAB_CMD) -f $(RTL_F)
+	$(ELAB_CMD) -G SETS=$(LAYOUT_SETS) -f $(RTL_F)
+	@echo "elab passed"
+
+synth:
+	@mkdir -p $(BUILD)/synth
+	$(SYNTH_CMD) $(BUILD)/synth $(RTL_F) syn/frb_top.sdc 2>&1 | tee $(BUILD)/synth/synth.log
+
+# Fail plainly when a tool is missing
+tools-check:
+	@for tool in make verilator slang $(TOOLS_USED); do \
+	  command -v $$tool >/dev/null || { echo "$$tool is not on PATH"; exit 1; }; \
+	done
+	@echo "every tool is on PATH"
+
+mutants:
+	dv/mutants/run_mutants.sh --sim $(SIM_RUN) --jobs $(JOBS) --out $(BUILD)/mutants
+
+model:
+	$(MAKE) -C model
+
+clean:
+	rm -rf $(BUILD)/test $(BUILD)/synth $(BUILD)/mutants
