@@ -236,7 +236,9 @@ module tb_top;
 
   frb_tb_env env;
 
-  // Stop a test that makes no progress
+  // Stop a test that makes no progress, or that keeps failing
+  localparam int ERROR_LIMIT = 20;
+
   initial begin
     longint limit;
     if (!$value$plusargs("max_cycles=%d", limit)) limit = 400000;
@@ -250,6 +252,10 @@ module tb_top;
       end
       if (now() > limit) begin
         $error("watchdog: test ran past %0d cycles", limit);
+        $finish;
+      end
+      if (env != null && env.total_errors() > ERROR_LIMIT) begin
+        $error("stopping after %0d errors", env.total_errors());
         $finish;
       end
     end

@@ -311,9 +311,13 @@ module tb_ports;
     return ($urandom_range(99) < pct) ? 1 : 0;
   endfunction
 
+  // Count a failure, and end a run that keeps failing
   task automatic fail(string msg);
     errors++;
     $error("tb_ports: %s", msg);
+    if (errors > 20) begin
+      $fatal(1, "tb_ports: stopping after %0d errors", errors);
+    end
   endtask
 
   // Make a random burst
