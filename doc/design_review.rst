@@ -17,8 +17,10 @@ rows say which.
 *Fribourg-LLC architecture* describes the design with all fixes applied.
 
 A row marked "not yet covered" names the test that is meant to cover it, which
-does not exist yet. ``dv/top`` is the top-level testbench and ``dv/slice`` the
-slice testbench.
+does not exist yet, mostly because the unit it needs (the coalescing buffer,
+the atomic unit, the sketch and stash engines or maintenance) is not built.
+``dv/top`` is the top-level testbench and ``dv/slice`` the slice testbench.
+Every named test is run by ``make test``.
 
 .. list-table::
    :header-rows: 1
@@ -48,9 +50,10 @@ slice testbench.
        first, and ends with version 1.
      - high
      - An entry sends its AW only when no older entry holds the same line.
-     - ``dv/top`` and ``dv/slice``: memory that answers writes out of order;
-       one line written, evicted, written and evicted again so that two
-       entries hold it; read back. Not yet covered.
+     - ``slice_wb_order`` and ``top_wb_order``: memory that answers writes
+       out of order, one line written, evicted, written and evicted again so
+       that two entries hold it, then read back. The CLEAN variant waits for
+       maintenance and is not yet covered.
    * - 3
      - ZERO left lines CLEAN. A cleared counter line that no update touched
        is dropped at retire without a write-back, so memory keeps an older
@@ -67,8 +70,10 @@ slice testbench.
      - high
      - Bursts are split into line visits, runs of consecutive beats in one
        line, each with its own op and slot.
-     - ``dv/top``: WRAP and narrow bursts of every length that cross lines,
-       and random bursts against the model. Not yet covered.
+     - ``top_wrap_revisit`` (WRAP bursts that return to their first line),
+       ``ports_directed`` and the random tests ``top_random_*`` and
+       ``ports_random`` (every burst type, length and size against the
+       model).
    * - 5
      - An INVALIDATE parks on a pending line ahead of an ATOMIC. At replay it
        drops the line and the ATOMIC misses: a second MSHR for one line, a
@@ -76,8 +81,9 @@ slice testbench.
      - high
      - A maintenance op that meets a pending line is cancelled and re-issued,
        never parked.
-     - ``dv/slice``: read miss, then an INVALIDATE and two writes of one
-       source to the line before the fill returns. Not yet covered.
+     - ``slice_parked_writes`` and ``slice_pm_m2`` cover the two parked
+       writes of one source. The INVALIDATE itself waits for maintenance and
+       is not yet covered.
    * - 6
      - A sketch increment of 17 bits packed into a narrow lane: in a 16-bit
        signed saturating lane +40,000 becomes -25,536, and in an 8-bit
@@ -94,8 +100,9 @@ slice testbench.
      - medium
      - The MSHR sends its read only after the data stage has read out its
        victim.
-     - ``dv/slice`` and ``dv/top``: memory with short random latency and
-       eviction-heavy traffic. Not yet covered.
+     - ``slice_random_short_lat``, ``top_short_latency_1`` and
+       ``top_short_latency_2``: memory with short random latency and
+       eviction-heavy traffic.
    * - 8
      - The ring-full test is an equality. A consumer pointer written behind
        its current value makes the difference exceed the ring size, and the
@@ -112,17 +119,19 @@ slice testbench.
      - medium
      - The T2-to-T1 bypass also carries the newly pending way, and T2
        re-checks pending ways against the live MSHRs.
-     - ``dv/slice`` and ``dv/top``: two misses to one set on a two-way
-       partition with one way pending; checkers for one MSHR per line and
-       one way per line. Not yet covered.
+     - ``slice_two_way_pending``, ``top_two_miss_set`` and
+       ``slice_pm_p147``, with the bound checkers for one MSHR per line and
+       one way per line.
    * - 10
      - APB answers during the reset walk, so a maintenance start or a slot
        arm could issue ops against tags not yet initialized.
      - low
      - No slice issues from any source until every slice has finished its
        walk. Commands written meanwhile wait.
-     - ``dv/top``: a maintenance command and an arm written in the first
-       cycles after reset. Not yet covered.
+     - ``top_reset_access`` and ``slice_first_cycle`` check that nothing is
+       accepted or issued before the walk ends and that an access in the
+       first cycle after it is served. The maintenance command and the arm
+       wait for their units and are not yet covered.
    * - 11
      - Under Zipf 1.1 the hottest flow carries about 10% of digests. Its four
        rows land unevenly on the slices, so the busiest slice holds the
@@ -152,15 +161,18 @@ slice testbench.
        seeds stay in flops, and the other slot's are copied from a register
        file at the swap.
      - ``make synth`` flop report, per slice and for the block divided by
-       four. Not yet run.
+       four. It passes for the blocks built so far; the coalescing buffer,
+       atomic unit, sketch and stash engines and maintenance are not yet
+       counted.
    * - 14
      - With every MSHR busy, a cancelled ingress op re-issues on every
        round-robin turn for about 100 cycles and halves the sketch rate.
      - medium
      - A cancelled op's source is blocked at the arbiter until the resource
        it lacked frees.
-     - ``dv/top``: throughput with miss-heavy AXI traffic beside sketch
-       updates. Not yet covered.
+     - ``top_retry_block`` checks that hits on one port keep flowing while
+       the other port's misses hold every MSHR. The throughput beside sketch
+       updates waits for the sketch engine and is not yet covered.
    * - 15
      - The 16 GB/s figure assumed MSHRs held 100 cycles. They are held about
        109, which covers about 15 GB/s, and the 256-bit read channel caps
@@ -168,8 +180,9 @@ slice testbench.
      - low
      - The figures are corrected. The read-channel cap follows from the
        required port width and is stated in *Fribourg-LLC architecture*.
-     - ``dv/top``: fill bandwidth with a streaming miss test. Not yet
-       covered.
+     - ``top_fill_bandwidth``: streaming misses from both ports against a
+       100-cycle memory. It measures 12.4 GB/s and fails against the
+       requirement's 16 GB/s, as this row predicts, and is a known issue.
    * - A
      - The plan clamped a sketch increment to the lane before adding. In a
        16-bit signed saturating lane holding -10,000, +40,000 is clamped to
@@ -201,8 +214,9 @@ slice testbench.
      - Every parked op completes with SLVERR and changes nothing, and the
        last replay makes the way INVALID before the MSHR frees, so the next
        access misses again.
-     - ``dv/slice`` and ``dv/top``: injected read error with several parked
-       ops, then a read of the same line. Not yet covered.
+     - ``slice_fill_err`` and ``top_mem_read_error``: injected read error
+       with several parked ops, then an access to the same line, which
+       misses again.
    * - D
      - A ring enabled on a partition with an empty mask dropped its lines one
        by one, so a record could be half written while the producer pointer
@@ -287,7 +301,8 @@ slice testbench.
      - The budget has a line for every shared unit, and each line is
        checked against the synthesis report. The estimate is still over the
        limit, and candidate cuts are listed with it.
-     - ``make synth`` flop report per unit. Not yet run.
+     - ``make synth`` flop report per unit. The blocks built so far are
+       counted; the estimate for the complete block is not yet confirmed.
    * - R6
      - A core READ misses a ring line and parks, a STASH merges behind it,
        and the fill fails. The STASH makes the line valid and
@@ -307,4 +322,5 @@ slice testbench.
      - A slice's data stage may wait for the crossbar when several slices
        answer one port in one cycle. This cannot deadlock, and its cost to
        sketch and stash ops is stated in *Fribourg-LLC architecture*.
-     - ``dv/top``: random read tests. Not yet run.
+     - ``top_random_*`` and ``top_hammer_*``: read traffic from both ports
+       into every slice, checked for data and progress.

@@ -1,0 +1,94 @@
+# Fribourg-LLC
+
+Fribourg-LLC is a 2 MiB, four-slice, 16-way shared last-level cache for a
+network telemetry processor, written in SystemVerilog for ASAP7 at 400 MHz.
+The specification covers in-cache sketch counters, AXI5 atomic add and max,
+eight way partitions and a header stash. This build has the main path: the
+four slices, both AXI5 ports, the memory port, partitions and the registers
+that go with them. The atomic unit, coalescing buffer, sketch and stash
+engines and maintenance are not built yet (see Known issues).
+
+```
+ s0_axi ─► ingress 0 ─ tracker 0 ─┐              ┌─ slice 0 ─┐
+ s1_axi ─► ingress 1 ─ tracker 1 ─┤              ├─ slice 1 ─┤
+ dig ────► (sketch engine) ───────┼── crossbar ──┤           ├─ memory ─► m_axi
+ stash ──► (stash engine) ────────┤              ├─ slice 2 ─┤  interface
+ apb ────► registers ─ (maint.) ──┘              └─ slice 3 ─┘
+
+ slice: op pool ─► tag pipeline (T0-T2) ─► data stage ─► responses
+        MSHRs, write-back buffer; (coalescing buffer, atomic unit)
+```
+
+Units in parentheses are specified but not built.
+
+## Features in this build
+
+| Feature | Detail |
+|---|---|
+| Capacity | 2 MiB in four slices of 512 sets x 16 ways x 64-byte lines, XOR-folded slice hash |
+| Core ports | Two AXI5 subordinates, 256-bit data, 40-bit address, 8-bit ID, AxUSER partition; INCR, WRAP and FIXED bursts of every length and size, narrow and unaligned transfers, W before AW, per-ID order kept across slices |
+| Partitions | Eight run-time way masks with tree-PLRU replacement inside each mask; lines in removed ways keep hitting; a miss with an empty mask answers SLVERR |
+| Misses | 16 MSHRs a slice with merging and in-order replay, allocation without a memory read for full-line writes, 8-entry write-back buffer a slice with same-line ordering |
+| Errors | A failed fill answers SLVERR to every waiting access and leaves the line invalid; a failed write-back is counted and raises the interrupt |
+| Memory port | One AXI4 manager, 256-bit data, whole-line transfers, responses in any order |
+| Registers | APB4 with ID, status, interrupt, partition masks and modes and event counters; C header in `sw/frb_regs.h` |
+
+The specification is `doc/interface.rst`, the microarchitecture
+`doc/architecture.rst`, the protocol models `doc/protocol_models.rst` and the
+review of the plan `doc/design_review.rst`. The RTL is in `rtl/`
+(`rtl/frb_rtl.f` lists it), bound checkers in `rtl/chk/`, macro simulation
+models in `rtl/sim/` and the testbenches in `dv/`.
+
+## Building and testing
+
+The continuous-integration run, `.ci/run`, installs what it needs and calls
+
+```
+make lint test elab mutants
+```
+
+| Target | What it does |
+|---|---|
+| `make lint` | Verilator `-Wall` and slang on the full-size block and on the 64-set layout size |
+| `make test` | Every self-checking test in `dv/*/tests.txt` and `dv/unit/*/tests.txt`, in the simulator and then in Verilator, with assertions on and a random start state; tests in `dv/known_failures.txt` are reported as expected failures |
+| `make elab` | Synthesis reads the whole design and fails on a latch, a combinational loop, or an undriven or multiply driven net |
+| `make mutants` | Runs the 30 deliberate test bugs of `dv/mutants/mutants.tsv`, each on a copy of `rtl/`, against its test |
+| `make synth` | Full-size synthesis to ASAP7 with the SRAM macros: flops per slice and per block, worst paths (in `build/synth/`) |
+| `make model` | Model-checks the two Murphi models in `model/` (needs the Debian package `rumur`; not part of CI) |
+
+The tools behind each step and their versions are described in
+`tools/README.rst`. Layout (`make pnr`), coverage (`make coverage`) and
+formal proofs (`make formal`) are not written yet.
+
+## Measured results
+
+| Measure | Limit or target | Result | Make target |
+|---|---|---|---|
+| Read hit latency, cache idle, AR to first R beat | at most 14 cycles | 8 cycles (`top_hit_latency`) | `make test` |
+| Reset walk, reset to STATUS.INIT_DONE | at most 1,024 cycles | 513 cycles (`top_reset_access`) | `make test` |
+| Fill bandwidth, streaming misses, 100-cycle memory | about 16 GB/s | 12.4 GB/s (`top_fill_bandwidth`, fails) | `make test` |
+| Flops per slice instance, outside macros | under 12,000 | 3,960 | `make synth` |
+| Flops of the whole block divided by four | under 12,000 | 6,694 | `make synth` |
+| Worst setup slack at 400 MHz, slow corner, synthesis layout estimate | not negative | +0.3 ps | `make synth` |
+| Deliberate test bugs killed | every one of 30, at most two waived | 29 killed, 1 survived and waived (row 13, reason in `dv/mutants/waivers.txt`) | `make mutants` |
+| Message protocol model | no error | 7,814,388 states, no error | `make model` |
+| Pipeline protocol model | no error | 2,602,653 states, no error | `make model` |
+
+The flop counts leave out the units not built yet. The throughput targets for
+sketch updates (0.45 and 0.8 row updates a cycle per slice) and the stash
+stream are not measured, because those engines are not built.
+
+## Known issues
+
+- AXI atomics (AWATOP not zero) complete with SLVERR and change nothing, because the atomic unit and coalescing buffer are not built. `top_atomic` fails for this reason.
+- The sketch and stash engines are not built, so `dig_tready` and `stash_tready` stay low and their registers answer as unmapped addresses. `top_streams` fails for this reason.
+- Maintenance (clean, invalidate, zero) is not built, and its registers answer as unmapped addresses.
+- The sketch and stash throughput targets and their combined target are not measured, because those engines are not built.
+- `top_fill_bandwidth` fails: fills reach 12.4 GB/s against the required 16 GB/s, because the 256-bit memory read channel caps fills at 12.8 GB/s at 400 MHz.
+- Place and route, the equivalence check of the routed netlist, gate-level simulation, coverage and formal proofs have not been run, and their make targets do not exist yet.
+- Timing is known only from the synthesis layout estimate (+0.3 ps). The path with the least slack runs from one port's ingress through the crossbar and a slice's op pool to the other port's order tracker, because the op pool's ready depends on the valid signals of every source.
+- A hand count of the complete design (coalescing buffer included) gives about 12,300 flops a slice, over the limit of 12,000. It has not been confirmed by synthesis.
+- Design-review findings that need units not built yet have no test: rows 1, 3, 6, 8, 11, 12, A, B, D, E, R1 to R4 and R6 of `doc/design_review.rst`, and the maintenance parts of rows 2, 5 and 10.
+- The data array assumes that a macro's read data stays valid while a fill writes another row of the same macro pair. The simulation models behave so, but the macros' Liberty files do not state it.
+- While a fill beat is written, every data-stage write in the slice waits a cycle, because there is one write bus per line half.
+- The top-level reference model checks data byte by byte, so it would not see a read that mixes two writes within one line visit. The slice testbench checks this only partly.
