@@ -111,7 +111,6 @@ module frb_data_array
   rsp_t                  rsp_beat0_d2;
   rsp_t                  rsp_beat1_d2;
   logic                  rsp_has_beat_d2;
-  logic                  rsp_bypass;
   logic                  rsp_pop;
   logic                  rsp_push0;
   logic                  rsp_push1;
@@ -292,12 +291,12 @@ module frb_data_array
 
   assign rsp_has_beat_d2  = op_fire_d2 && (op_d2_q.rsp_data || op_d2_q.rsp_ack);
 
-  // Send beat 0 straight from the macros when the queue is empty
-  assign da_slc_rsp_valid = (rsp_count_q != '0) || rsp_has_beat_d2;
-  assign da_slc_rsp       = (rsp_count_q != '0) ? rsp_queue_q[rsp_rd_ptr_q] : rsp_beat0_d2;
+  // Answer from the queue only, so that the response leaves the slice from a
+  // flop and the fill and macro paths stop at the slice boundary
+  assign da_slc_rsp_valid = (rsp_count_q != '0);
+  assign da_slc_rsp       = rsp_queue_q[rsp_rd_ptr_q];
   assign rsp_pop          = (rsp_count_q != '0) && slc_da_rsp_ready;
-  assign rsp_bypass       = (rsp_count_q == '0) && rsp_has_beat_d2 && slc_da_rsp_ready;
-  assign rsp_push0        = rsp_has_beat_d2 && !rsp_bypass;
+  assign rsp_push0        = rsp_has_beat_d2;
   assign rsp_push1        = op_fire_d2 && op_d2_q.rsp_data;
   assign rsp_push_count   = RSP_CNT_W'(rsp_push0) + RSP_CNT_W'(rsp_push1);
 

@@ -64,7 +64,7 @@ formal proofs (`make formal`) are not written yet.
 
 | Measure | Limit or target | Result | Make target |
 |---|---|---|---|
-| Read hit latency, cache idle, AR to first R beat | at most 14 cycles | 8 cycles (`top_hit_latency`) | `make test` |
+| Read hit latency, cache idle, AR to first R beat | at most 14 cycles | 9 cycles (`top_hit_latency`) | `make test` |
 | Reset walk, reset to STATUS.INIT_DONE | at most 1,024 cycles | 513 cycles (`top_reset_access`) | `make test` |
 | Fill bandwidth, streaming misses, 100-cycle memory | about 16 GB/s | 12.4 GB/s (`top_fill_bandwidth`, fails) | `make test` |
 | Flops per slice instance, outside macros | under 12,000 | 3,960 | `make synth` |
