@@ -170,8 +170,9 @@ Every named test is run by ``make test``.
      - medium
      - A cancelled op's source is blocked at the arbiter until the resource
        it lacked frees.
-     - ``top_retry_block`` checks that hits on one port keep flowing while
-       the other port's misses hold every MSHR. The throughput beside sketch
+     - ``top_retry_block`` checks the data and progress of hits on one port
+       while the other port's misses hold every MSHR. It prints their time
+       but sets no limit on it, because the specification gives none. The throughput beside sketch
        updates waits for the sketch engine and is not yet covered.
    * - 15
      - The 16 GB/s figure assumed MSHRs held 100 cycles. They are held about

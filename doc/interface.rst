@@ -1242,11 +1242,6 @@ Examples
      - +1500
      - 255
    * - 8 bits
-     - unsigned saturate
-     - 200
-     - -1500
-     - 0
-   * - 8 bits
      - wrap
      - 0
      - +1500
