@@ -102,16 +102,13 @@ module frb_op_pool
   logic       [MAINT_CNT_W-1:0]              maint_wait_q;
 
   // Arrival
-  logic                                      free_any;
   logic       [     POOL_W-1:0]              free_idx;
-  logic       [    NUM_SRC-1:0]              first_req;
-  logic       [    NUM_SRC-1:0]              first_grant;
-  logic                                      first_any;
+  logic       [    NUM_SRC-1:0]              first_grant_q;
+  logic       [    NUM_SRC-1:0]              cont_grant_q;
+  logic       [    NUM_SRC-1:0]              req_take;
   logic                                      first_fire;
   src_e                                      first_src;
   req_flit_t                                 first_flit;
-  logic       [    NUM_SRC-1:0]              cont_req;
-  logic       [    NUM_SRC-1:0]              cont_grant;
   logic                                      cont_fire;
   src_e                                      cont_src;
   /* verilator lint_off UNUSEDSIGNAL */  // the header repeats the opening flit's
@@ -124,6 +121,19 @@ module frb_op_pool
   logic       [     HALVES-1:0]              rd_half_valid_q;
   logic       [    NUM_SRC-1:0][COUNT_W-1:0] count_left;
   logic       [    NUM_SRC-1:0][COUNT_W-1:0] unissued_left;
+
+  // Next cycle's grants
+  logic       [  POOL_SIZE-1:0]              busy_d;
+  logic       [    NUM_SRC-1:0][COUNT_W-1:0] count_d;
+  logic       [    NUM_SRC-1:0]              open_valid_d;
+  logic                                      free_next;
+  logic       [    NUM_SRC-1:0]              first_cand;
+  logic       [    NUM_SRC-1:0]              first_low_bank;
+  logic       [    NUM_SRC-1:0]              first_pick;
+  logic                                      first_offer;
+  logic       [    NUM_SRC-1:0]              first_grant_d;
+  logic       [    NUM_SRC-1:0]              cont_cand;
+  logic       [    NUM_SRC-1:0]              cont_pick;
 
   // T2 results
   logic       [    NUM_SRC-1:0]              t2_retire;
@@ -188,46 +198,16 @@ module frb_op_pool
 
   // Pick the lowest free entry
   always_comb begin
-    free_any = 1'b0;
     free_idx = '0;
     for (int i = POOL_SIZE - 1; i >= 0; i--) begin
       if (!busy_q[i]) begin
-        free_any = 1'b1;
         free_idx = POOL_W'(i);
       end
     end
   end
 
-  // Accept up to two flits a cycle: one that opens an op and one that
-  // continues an open op, as long as they go to different write-data banks
-  always_comb begin
-    for (int s = 0; s < NUM_SRC; s++) begin
-      first_req[s] = top_slc_issue_en && xbar_slc_req_valid[s] && !open_valid_q[s] && free_any &&
-          (count_q[s] < COUNT_W'(SRC_DEPTH));
-      cont_req[s] = top_slc_issue_en && xbar_slc_req_valid[s] && open_valid_q[s];
-    end
-  end
-
-  frb_rr_arb #(
-      .N(NUM_SRC)
-  ) u_first_arb (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .req    (first_req),
-      .advance(first_fire),
-      .grant  (first_grant)
-  );
-
-  frb_rr_arb #(
-      .N(NUM_SRC)
-  ) u_cont_arb (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .req    (cont_req),
-      .advance(cont_fire),
-      .grant  (cont_grant)
-  );
-
+  // Accept up to two flits a cycle on the registered grants: one that opens
+  // an op and one that continues an open op, in different write-data banks
   always_comb begin
     first_src  = SRC_ING0;
     first_flit = xbar_slc_req_flit[0];
@@ -235,11 +215,11 @@ module frb_op_pool
     cont_flit  = xbar_slc_req_flit[0];
     cont_idx   = open_idx_q[0];
     for (int s = 1; s < NUM_SRC; s++) begin
-      if (first_grant[s]) begin
+      if (first_grant_q[s]) begin
         first_src  = src_e'(s);
         first_flit = xbar_slc_req_flit[s];
       end
-      if (cont_grant[s]) begin
+      if (cont_grant_q[s]) begin
         cont_src  = src_e'(s);
         cont_flit = xbar_slc_req_flit[s];
         cont_idx  = open_idx_q[s];
@@ -247,12 +227,10 @@ module frb_op_pool
     end
   end
 
-  // A continuing flit wins a bank conflict; it already holds its entry
-  assign cont_fire = (cont_req != '0);
-  assign first_any = (first_req != '0);
-  assign first_fire = first_any && !(cont_fire && (cont_flit.half == first_flit.half));
-
-  assign slc_xbar_req_ready = (cont_fire ? cont_grant : '0) | (first_fire ? first_grant : '0);
+  assign slc_xbar_req_ready = first_grant_q | cont_grant_q;
+  assign req_take           = xbar_slc_req_valid & slc_xbar_req_ready;
+  assign first_fire         = (req_take & first_grant_q) != '0;
+  assign cont_fire          = (req_take & cont_grant_q) != '0;
 
   // Append ops whose last flit is in
   always_comb begin
@@ -287,21 +265,91 @@ module frb_op_pool
     for (int s = 0; s < NUM_SRC; s++) begin
       count_left[s]    = count_q[s] - COUNT_W'(t2_retire[s]);
       unissued_left[s] = unissued_q[s] - COUNT_W'(src_issue[s]);
+      count_d[s]       = count_left[s] + COUNT_W'(app[s]);
+    end
+  end
+
+  // Hold the entry of a two-flit op between its flits
+  always_comb begin
+    for (int s = 0; s < NUM_SRC; s++) begin
+      open_valid_d[s] = open_valid_q[s];
+      if (first_fire && !first_flit.last && (first_src == src_e'(s))) begin
+        open_valid_d[s] = 1'b1;
+      end else if (cont_fire && cont_flit.last && (cont_src == src_e'(s))) begin
+        open_valid_d[s] = 1'b0;
+      end
     end
   end
 
   // Track busy entries
+  always_comb begin
+    busy_d = busy_q;
+    for (int i = 0; i < POOL_SIZE; i++) begin
+      if (first_fire && (free_idx == POOL_W'(i))) begin
+        busy_d[i] = 1'b1;
+      end else if (da_pool_done_valid && (da_pool_done_idx == POOL_W'(i))) begin
+        busy_d[i] = 1'b0;
+      end
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       busy_q <= '0;
     end else begin
-      for (int i = 0; i < POOL_SIZE; i++) begin
-        if (first_fire && (free_idx == POOL_W'(i))) begin
-          busy_q[i] <= 1'b1;
-        end else if (da_pool_done_valid && (da_pool_done_idx == POOL_W'(i))) begin
-          busy_q[i] <= 1'b0;
-        end
-      end
+      busy_q <= busy_d;
+    end
+  end
+
+  // Offer next cycle's grants to the sources seen this cycle. A source that
+  // was waiting holds its flit, so its bank is known. A source that was just
+  // served may open its next op in either bank, so it gets a first-flit
+  // grant beside a continuing one only when its held flit is in bank 0.
+  assign free_next = (busy_d != '1);
+
+  always_comb begin
+    for (int s = 0; s < NUM_SRC; s++) begin
+      cont_cand[s] = top_slc_issue_en && xbar_slc_req_valid[s] && open_valid_d[s];
+      first_cand[s] = top_slc_issue_en && xbar_slc_req_valid[s] && !open_valid_d[s] &&
+          free_next && (count_d[s] < COUNT_W'(SRC_DEPTH));
+      first_low_bank[s] = xbar_slc_req_valid[s] && !req_take[s] && !xbar_slc_req_flit[s].half;
+    end
+  end
+
+  frb_rr_arb #(
+      .N(NUM_SRC)
+  ) u_first_arb (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .req    (first_cand),
+      .advance(first_offer),
+      .grant  (first_pick)
+  );
+
+  frb_rr_arb #(
+      .N(NUM_SRC)
+  ) u_cont_arb (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .req    (cont_cand),
+      .advance(1'b1),
+      .grant  (cont_pick)
+  );
+
+  // A continuing flit wins a bank conflict; the first-flit winner keeps its
+  // turn, and no op opens meanwhile, so it is served once the open ops close
+  assign first_offer = (first_pick != '0) &&
+      ((cont_pick == '0) || ((first_pick & first_low_bank) != '0));
+  assign first_grant_d = first_offer ? first_pick : '0;
+
+  // Register the grants, which drive the ready outputs
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      first_grant_q <= '0;
+      cont_grant_q  <= '0;
+    end else begin
+      first_grant_q <= first_grant_d;
+      cont_grant_q  <= cont_pick;
     end
   end
 
@@ -346,7 +394,7 @@ module frb_op_pool
           head_q[s] <= retire_next;
         end
         if (app[s] != t2_retire[s]) begin
-          count_q[s] <= app[s] ? count_q[s] + 1'b1 : count_q[s] - 1'b1;
+          count_q[s] <= count_d[s];
         end
 
         // Issue pointer; a cancel rewinds it to the head
@@ -373,11 +421,9 @@ module frb_op_pool
         end
 
         // Hold the entry of a two-flit op between its flits
+        open_valid_q[s] <= open_valid_d[s];
         if (first_fire && !first_flit.last && (first_src == src_e'(s))) begin
-          open_valid_q[s] <= 1'b1;
-          open_idx_q[s]   <= free_idx;
-        end else if (cont_fire && cont_flit.last && (cont_src == src_e'(s))) begin
-          open_valid_q[s] <= 1'b0;
+          open_idx_q[s] <= free_idx;
         end
       end
     end

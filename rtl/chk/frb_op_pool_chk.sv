@@ -32,7 +32,8 @@ module frb_op_pool_chk
     input logic      [  NUM_SRC-1:0][             POOL_W-1:0] head_q,
     input logic      [  NUM_SRC-1:0][$clog2(POOL_SIZE+1)-1:0] count_q,
     input logic      [  NUM_SRC-1:0]                          open_valid_q,
-    input logic                                               free_any,
+    input logic      [  NUM_SRC-1:0]                          first_grant_q,
+    input logic      [  NUM_SRC-1:0]                          cont_grant_q,
     input logic      [   POOL_W-1:0]                          free_idx,
     input logic                                               first_fire,
     input src_e                                               first_src,
@@ -64,6 +65,7 @@ module frb_op_pool_chk
   logic [  NUM_SRC-1:0]            t2_cancel;
   logic [  NUM_SRC-1:0]            t2_retire;
   logic                            t2_wake;
+  logic                            free_any;
 
   always_comb begin
     queued = '0;
@@ -76,7 +78,8 @@ module frb_op_pool_chk
     end
   end
 
-  assign t2_wake = tp_pool_t2_wait_wbb ? wbb_tp_freed : mshr_pool_freed;
+  assign t2_wake  = tp_pool_t2_wait_wbb ? wbb_tp_freed : mshr_pool_freed;
+  assign free_any = (busy_q != '1);
 
   // Shadow arrival order per source
   always_ff @(posedge clk or negedge rst_n) begin
@@ -144,16 +147,32 @@ module frb_op_pool_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     cont_fire |-> xbar_slc_req_flit[cont_src].last);
 
+  a_second_flit_high_bank :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cont_fire |-> xbar_slc_req_flit[cont_src].half);
+
   a_banks_distinct :
   assert property (@(posedge clk) disable iff (!rst_n)
     first_fire && cont_fire |->
       (xbar_slc_req_flit[first_src].half != xbar_slc_req_flit[cont_src].half) &&
       (first_src != cont_src));
 
+  // Arrival grants, one of each kind at most
+  a_grants_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      first_grant_q
+  ) && $onehot0(
+      cont_grant_q
+  ) && ((first_grant_q & cont_grant_q) == '0));
+
   // Issue gating
   a_no_issue_before_init :
   assert property (@(posedge clk) disable iff (!rst_n)
     !top_slc_issue_en |-> !load_fire && (slc_xbar_req_ready == '0));
+
+  // The grants are registered from this cycle's enable, so it must not fall
+  a_issue_en_held :
+  assert property (@(posedge clk) disable iff (!rst_n) top_slc_issue_en |=> top_slc_issue_en);
 
   a_replay_first :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -163,6 +182,15 @@ module frb_op_pool_chk
   assert property (@(posedge clk) disable iff (!rst_n) maint_passed_q < 5'(MAINT_SLOT));
 
   for (genvar s = 0; s < NUM_SRC; s++) begin : g_src
+
+    // A first-flit grant holds room for the op it opens
+    a_first_grant_room :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      first_grant_q[s] |->
+        !open_valid_q[s] && free_any && (count_q[s] < COUNT_W'(SRC_DEPTH)));
+
+    a_cont_grant_open :
+    assert property (@(posedge clk) disable iff (!rst_n) cont_grant_q[s] |-> open_valid_q[s]);
 
     a_fifo_room :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -253,7 +281,8 @@ bind frb_op_pool frb_op_pool_chk u_frb_op_pool_chk (
     .head_q                (head_q),
     .count_q               (count_q),
     .open_valid_q          (open_valid_q),
-    .free_any              (free_any),
+    .first_grant_q         (first_grant_q),
+    .cont_grant_q          (cont_grant_q),
     .free_idx              (free_idx),
     .first_fire            (first_fire),
     .first_src             (first_src),

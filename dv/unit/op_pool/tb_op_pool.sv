@@ -108,18 +108,18 @@ module tb_op_pool;
     bit fill_err;
   } parked_t;
 
-  op_t                     ops                 [  NUM_SRC] [OPS_PER_SRC];
-  int                      send_seq            [  NUM_SRC];
-  int                      send_half           [  NUM_SRC];
-  int                      retire_seq          [  NUM_SRC];
-  int                      live_src            [POOL_SIZE];
-  int                      live_seq            [POOL_SIZE];
-  bit                      live                [POOL_SIZE];
-  bit                      parked_entry        [POOL_SIZE];
-  int                      park_mshr           [POOL_SIZE];
-  bit                      park_fill_err       [POOL_SIZE];
-  data_job_t               data_jobs           [        $];
-  int                      parked              [        $];
+  op_t                     ops                   [  NUM_SRC] [OPS_PER_SRC];
+  int                      send_seq              [  NUM_SRC];
+  int                      send_half             [  NUM_SRC];
+  int                      retire_seq            [  NUM_SRC];
+  int                      live_src              [POOL_SIZE];
+  int                      live_seq              [POOL_SIZE];
+  bit                      live                  [POOL_SIZE];
+  bit                      parked_entry          [POOL_SIZE];
+  int                      park_mshr             [POOL_SIZE];
+  bit                      park_fill_err         [POOL_SIZE];
+  data_job_t               data_jobs             [        $];
+  int                      parked                [        $];
   data_job_t               read_job;
   int                      read_stage;
 
@@ -137,6 +137,13 @@ module tb_op_pool;
   int                      replay_percent = 25;
   int                      replay_burst = 1;
   int                      bubble_percent = 0;
+  int                      solo_src = -1;
+  int                      active_srcs = NUM_SRC;
+  int                      cycle = 0;
+  int                      solo_flits = 0;
+  int                      solo_taken = 0;
+  int                      solo_first = -1;
+  int                      solo_last = -1;
   logic                    advance;
   logic                    bubble;
   bit                      bursting;
@@ -193,7 +200,7 @@ module tb_op_pool;
   always @(posedge clk) begin
     for (int s = 0; s < NUM_SRC; s++) begin
       if (!req_valid[s] || req_ready[s]) begin
-        want_q[s] <= ($urandom_range(0, 3) != 0);
+        want_q[s] <= (solo_src < 0) ? ($urandom_range(0, 3) != 0) : (s == solo_src);
       end
       if (req_valid[s] && req_ready[s]) begin
         if (req_flit[s].last) begin
@@ -217,6 +224,19 @@ module tb_op_pool;
     t2_replay   = t2_q.replay;
     t2_cancel   = !t2_q.replay && (t2_roll < cancel_percent);
     t2_wait_wbb = (t2_roll % 2) == 1;
+  end
+
+  // Time a lone source's flits up to its per-source cap
+  always @(posedge clk) begin
+    cycle++;
+    if (solo_src >= 0 && req_valid[solo_src] && req_ready[solo_src] &&
+        send_seq[solo_src] < 16) begin
+      if (solo_first < 0) begin
+        solo_first = cycle;
+      end
+      solo_last = cycle;
+      solo_taken++;
+    end
   end
 
   always @(posedge clk) begin
@@ -394,6 +414,7 @@ module tb_op_pool;
     void'($value$plusargs("replay=%d", replay_percent));
     void'($value$plusargs("burst=%d", replay_burst));
     void'($value$plusargs("bubble=%d", bubble_percent));
+    void'($value$plusargs("solo=%d", solo_src));
     for (int s = 0; s < NUM_SRC; s++) begin
       for (int n = 0; n < OPS_PER_SRC; n++) begin
         ops[s][n] = make_op(s, n);
@@ -405,6 +426,14 @@ module tb_op_pool;
     for (int i = 0; i < POOL_SIZE; i++) begin
       parked_entry[i] = 1'b0;
     end
+
+    // Count the flits of a lone source's first 16 ops
+    if (solo_src >= 0) begin
+      active_srcs = 1;
+      for (int n = 0; n < 16; n++) begin
+        solo_flits += (ops[solo_src][n].hdr.kind == OP_WRITE) ? 2 : 1;
+      end
+    end
     issue_en = 1'b0;
     want_q   = '0;
     $display("tb_op_pool: park %0d%%, cancel %0d%%, hold %0d%%, replay %0d%% in bursts of %0d",
@@ -414,7 +443,7 @@ module tb_op_pool;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
     repeat (2) @(negedge clk);
-    want_q = '1;
+    want_q = (solo_src < 0) ? '1 : NUM_SRC'(1) << solo_src;
     repeat (5) @(negedge clk);
     if (req_ready != '0 || t0_valid) begin
       fail("pool active before issue enable");
@@ -423,27 +452,27 @@ module tb_op_pool;
 
     // Run until every op has freed its entry
     cycles   = 0;
-    while (done_count < NUM_SRC * OPS_PER_SRC && cycles < MAX_CYCLES) begin
+    while (done_count < active_srcs * OPS_PER_SRC && cycles < MAX_CYCLES) begin
       @(posedge clk);
       cycles++;
       if (cycles % 2000 == 0) begin
         $display("tb_op_pool: cycle %0d, %0d of %0d ops done", cycles, done_count,
-                 NUM_SRC * OPS_PER_SRC);
+                 active_srcs * OPS_PER_SRC);
       end
     end
     repeat (10) @(posedge clk);
 
     // Check the end state
-    if (done_count != NUM_SRC * OPS_PER_SRC) begin
+    if (done_count != active_srcs * OPS_PER_SRC) begin
       fail($sformatf(
            "watchdog: %0d of %0d ops done after %0d cycles",
            done_count,
-           NUM_SRC * OPS_PER_SRC,
+           active_srcs * OPS_PER_SRC,
            cycles
            ));
     end
     for (int s = 0; s < NUM_SRC; s++) begin
-      if (retire_seq[s] != OPS_PER_SRC) begin
+      if ((solo_src < 0 || s == solo_src) && retire_seq[s] != OPS_PER_SRC) begin
         fail($sformatf("source %0d retired %0d ops", s, retire_seq[s]));
       end
     end
@@ -452,6 +481,16 @@ module tb_op_pool;
     end
     if (park_percent > 0 && (parks == 0 || replays != parks)) begin
       fail($sformatf("%0d parks, %0d replays", parks, replays));
+    end
+
+    // A lone source streams one flit a cycle until its cap
+    if (solo_src >= 0) begin
+      $display("tb_op_pool: source %0d sent %0d flits of its first 16 ops in cycles %0d to %0d",
+               solo_src, solo_taken, solo_first, solo_last);
+      if (solo_taken != solo_flits || solo_last - solo_first != solo_flits - 1) begin
+        fail($sformatf(
+             "lone source took %0d cycles for %0d flits", solo_last - solo_first + 1, solo_flits));
+      end
     end
     $display(
         "tb_op_pool: %0d cycles, %0d cancels, %0d parks, %0d replays, %0d forced maintenance slots, %0d discarded loads, %0d cycles with two flits accepted",
