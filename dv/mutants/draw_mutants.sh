@@ -7,9 +7,12 @@ cd "$(dirname "$0")/../.."
 table=dv/mutants/mutants.tsv
 seed=${MUTANT_SEED:-20261220}
 per_class=${MUTANT_PER_CLASS:-15}
+add_class=${MUTANT_ADD_CLASS:-}
+add_count=${MUTANT_ADD:-0}
 
-if [[ -e $table ]]; then
-  echo "draw_mutants: $table exists; later draws only add rows, by hand or with a new script"
+# A later draw only adds rows: MUTANT_ADD rows of class MUTANT_ADD_CLASS
+if [[ -e $table && $add_count -eq 0 ]]; then
+  echo "draw_mutants: $table exists; set MUTANT_ADD and MUTANT_ADD_CLASS to add rows"
   exit 1
 fi
 
@@ -41,9 +44,16 @@ grep -v -F -x -f "$work/control.tsv" "$work/lines.tsv" |
   grep -P "\t[^\t]*\b(\w*_)?($data_words)(_\w*)?\b[^\t]*$" >"$work/data.tsv" || true
 echo "draw_mutants: $(wc -l <"$work/control.tsv") control and $(wc -l <"$work/data.tsv") data lines"
 
-# Draw each half from the fixed seed
-shuf -n "$per_class" --random-source=<(yes "$seed") "$work/control.tsv" | sed 's/^/control\t/' >"$work/drawn.tsv"
-shuf -n "$per_class" --random-source=<(yes "$seed") "$work/data.tsv" | sed 's/^/data\t/' >>"$work/drawn.tsv"
+# Draw each half from the fixed seed, or the added rows from a seed of their own
+if [[ $add_count -gt 0 ]]; then
+  awk -F'\t' '$1 ~ /^[0-9]+$/ { print $3 "\t" $4 "\t" }' "$table" >"$work/taken.tsv"
+  grep -v -F -f "$work/taken.tsv" "$work/$add_class.tsv" |
+    shuf -n "$add_count" --random-source=<(yes "$seed-add-$(grep -c -E '^[0-9]+' "$table")") |
+    sed "s/^/$add_class\t/" >"$work/drawn.tsv"
+else
+  shuf -n "$per_class" --random-source=<(yes "$seed") "$work/control.tsv" | sed 's/^/control\t/' >"$work/drawn.tsv"
+  shuf -n "$per_class" --random-source=<(yes "$seed") "$work/data.tsv" | sed 's/^/data\t/' >>"$work/drawn.tsv"
+fi
 
 # Pick the test list of each unit
 test_for() {
@@ -66,11 +76,15 @@ test_for() {
 # Change one operator on each line, chosen from the fixed list by the row id
 from_ops=(' == ' ' != ' ' && ' ' || ' ' < ' ' > ' ' >= ' ' + ' ' - ' "1'b1" "1'b0" ' & ' ' | ' ' ^ ' '!' '~')
 to_ops=(' != ' ' == ' ' || ' ' && ' ' <= ' ' >= ' ' > ' ' - ' ' + ' "1'b0" "1'b1" ' | ' ' & ' ' | ' '' '')
-{
-  echo "# Deliberate test bugs: each row is applied alone to a copy of rtl/ by run_mutants.sh"
-  printf 'id\tclass\tfile\tline\told\tnew\ttest\n'
-} >"$table"
-id=0
+if [[ $add_count -gt 0 ]]; then
+  id=$(awk -F'\t' '$1 ~ /^[0-9]+$/ && $1 > max { max = $1 } END { print max + 0 }' "$table")
+else
+  {
+    echo "# Deliberate test bugs: each row is applied alone to a copy of rtl/ by run_mutants.sh"
+    printf 'id\tclass\tfile\tline\told\tnew\ttest\n'
+  } >"$table"
+  id=0
+fi
 while IFS=$'\t' read -r class file line old; do
   id=$((id + 1))
   choices=()
@@ -94,4 +108,4 @@ while IFS=$'\t' read -r class file line old; do
   printf '%d\t%s\t%s\t%s\t%s\t%s\t%s\n' "$id" "$class" "$file" "$line" "$old" "$new" "$(test_for "$file")" >>"$table"
 done <"$work/drawn.tsv"
 
-echo "draw_mutants: wrote $id rows to $table"
+echo "draw_mutants: $table now ends at row $id"
