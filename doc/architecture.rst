@@ -181,6 +181,15 @@ same cycle as another op's first flit into bank 0, because the banks have
 separate write ports. A two-flit op thus costs its channel two cycles but
 takes only one arrival slot from the other sources.
 
+The pool's ready signals come from flops. At each edge the pool grants the
+next cycle's first flit and second flit, round-robin over the sources that
+are valid now, with the free entries and per-source counts as they will stand
+after this cycle. No source's valid therefore reaches another source's ready
+in the same cycle. The price is one cycle for a source that was idle, and a
+first flit is granted beside a second flit only when its source is already
+waiting with a flit known to go to bank 0. Two sources that stream writes
+therefore reach about 1.33 flits a cycle rather than two.
+
 Each source has a FIFO of pool indices in arrival order, with a head (the
 oldest op not yet past T2) and an issue pointer. T0 takes the op at a
 source's issue pointer. When T2 retires an op, because it went to the data
