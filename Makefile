@@ -17,7 +17,7 @@ include tools/flow.mk
 
 RUN_TESTS := dv/run_tests.sh --out $(BUILD)/test --jobs $(JOBS)
 
-.PHONY: all lint lint-lists test test-verilator elab synth mutants model clean tools-check tool-versions
+.PHONY: all lint lint-lists test test-verilator elab synth mutants coverage model clean tools-check tool-versions
 
 all: lint test elab
 
@@ -69,8 +69,11 @@ tools-check:
 mutants:
 	dv/mutants/run_mutants.sh --sim $(SIM_RUN) --jobs $(JOBS) --out $(BUILD)/mutants
 
+coverage:
+	dv/coverage.py $(BUILD)/coverage $(JOBS) $(TEST_LISTS)
+
 model:
 	$(MAKE) -C model
 
 clean:
-	rm -rf $(BUILD)/test $(BUILD)/synth $(BUILD)/mutants
+	rm -rf $(BUILD)/test $(BUILD)/synth $(BUILD)/mutants $(BUILD)/coverage
