@@ -53,23 +53,26 @@ make lint test elab mutants
 | `make test` | Every self-checking test in `dv/*/tests.txt` and `dv/unit/*/tests.txt`, in the simulator and then in Verilator, with assertions on and a random start state; tests in `dv/known_failures.txt` are reported as expected failures |
 | `make elab` | Synthesis reads the whole design and fails on a latch, a combinational loop, or an undriven or multiply driven net |
 | `make mutants` | Runs the 30 deliberate test bugs of `dv/mutants/mutants.tsv`, each on a copy of `rtl/`, against its test |
+| `make coverage` | Runs every test of `make test` in Verilator with line and branch coverage and every flop started at zero, then reports the covered points of each file in `rtl/` (in `build/coverage/`). It fails below 90%. Exclusions and their reasons are in `dv/coverage_waivers.txt`. Not part of CI |
 | `make synth` | Full-size synthesis to ASAP7 with the SRAM macros: flops per slice and per block, worst paths (in `build/synth/`) |
 | `make model` | Model-checks the two Murphi models in `model/` (needs the Debian package `rumur`; not part of CI) |
 
 The tools behind each step and their versions are described in
-`tools/README.rst`. Layout (`make pnr`), coverage (`make coverage`) and
-formal proofs (`make formal`) are not written yet.
+`tools/README.rst`. Layout (`make pnr`) and formal proofs (`make formal`)
+are not written yet.
 
 ## Measured results
 
 | Measure | Limit or target | Result | Make target |
 |---|---|---|---|
-| Read hit latency, cache idle, AR to first R beat | at most 14 cycles | 9 cycles (`top_hit_latency`) | `make test` |
+| Read hit latency, cache idle, AR to first R beat | at most 14 cycles | 10 cycles (`top_hit_latency`) | `make test` |
 | Reset walk, reset to STATUS.INIT_DONE | at most 1,024 cycles | 513 cycles (`top_reset_access`) | `make test` |
 | Fill bandwidth, streaming misses, 100-cycle memory | about 16 GB/s | 12.4 GB/s (`top_fill_bandwidth`, fails) | `make test` |
-| Flops per slice instance, outside macros | under 12,000 | 3,960 | `make synth` |
-| Flops of the whole block divided by four | under 12,000 | 6,694 | `make synth` |
-| Worst setup slack at 400 MHz, slow corner, synthesis layout estimate | not negative | +0.3 ps | `make synth` |
+| Flops per slice instance, outside macros | under 12,000 | 3,965 | `make synth` |
+| Flops of the whole block divided by four | under 12,000 | 6,698 | `make synth` |
+| Worst setup slack at 400 MHz, slow corner, synthesis layout estimate | not negative | +5.8 ps | `make synth` |
+| Line coverage of the RTL | at least 90% | 100.0%, 329 of 329 points (13 points of units not built waived) | `make coverage` |
+| Branch coverage of the RTL | at least 90% | 99.8%, 503 of 504 points (12 points of units not built waived) | `make coverage` |
 | Deliberate test bugs killed | every one of 30, at most two waived | 29 killed, 1 survived and waived (row 13, reason in `dv/mutants/waivers.txt`) | `make mutants` |
 | Message protocol model | no error | 7,814,388 states, no error | `make model` |
 | Pipeline protocol model | no error | 2,602,653 states, no error | `make model` |
@@ -85,10 +88,12 @@ stream are not measured, because those engines are not built.
 - Maintenance (clean, invalidate, zero) is not built, and its registers answer as unmapped addresses.
 - The sketch and stash throughput targets and their combined target are not measured, because those engines are not built.
 - `top_fill_bandwidth` fails: fills reach 12.4 GB/s against the required 16 GB/s, because the 256-bit memory read channel caps fills at 12.8 GB/s at 400 MHz.
-- Place and route, the equivalence check of the routed netlist, gate-level simulation, coverage and formal proofs have not been run, and their make targets do not exist yet.
-- Timing is known only from the synthesis layout estimate (+0.3 ps). The path with the least slack runs from one port's ingress through the crossbar and a slice's op pool to the other port's order tracker, because the op pool's ready depends on the valid signals of every source.
+- Place and route, the equivalence check of the routed netlist, gate-level simulation and formal proofs have not been run, and their make targets do not exist yet.
+- Timing is known only from the synthesis layout estimate (+5.8 ps), which meets the clock with almost no margin. The path with the least slack runs from a port's read splitter through its request to the slot allocation of its order tracker. Before wide nets are buffered, synthesis reports -583 ps inside the order tracker's per-ID dependency logic.
 - A hand count of the complete design (coalescing buffer included) gives about 12,300 flops a slice, over the limit of 12,000. It has not been confirmed by synthesis.
 - Design-review findings that need units not built yet have no test: rows 1, 3, 6, 8, 11, 12, A, B, D, E, R1 to R4 and R6 of `doc/design_review.rst`, and the maintenance parts of rows 2, 5 and 10.
 - The data array assumes that a macro's read data stays valid while a fill writes another row of the same macro pair. The simulation models behave so, but the macros' Liberty files do not state it.
 - While a fill beat is written, every data-stage write in the slice waits a cycle, because there is one write bus per line half.
+- The op pool grants a first flit beside another op's second flit only when the first flit's source is already waiting, so two sources that stream writes into one slice reach about 1.33 flits a cycle rather than two. The stash-beside-sketch budget (review row R1) counts on the pair.
+- Coverage figures come from Verilator, which counts a combinational block as covered whenever it evaluates, also on cycles with no op in its stage, and puts no points on continuous assignments.
 - The top-level reference model checks data byte by byte, so it would not see a read that mixes two writes within one line visit. The slice testbench checks this only partly.
