@@ -44,7 +44,7 @@ models in `rtl/sim/` and the testbenches in `dv/`.
 The continuous-integration run, `.ci/run`, installs what it needs and calls
 
 ```
-make lint test elab mutants
+make lint elab mutants test
 ```
 
 | Target | What it does |
