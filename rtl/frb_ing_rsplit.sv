@@ -158,24 +158,30 @@ module frb_ing_rsplit
     end
   end
 
-  // Offer the visit
-  assign rsplit_ing_visit_valid = from_atom || skid_rsplit_ar_valid;
-  assign visit_fire = rsplit_ing_visit_valid && ing_rsplit_visit_take;
+  // Load the visit into the output register
+  logic                   split_valid;
+  logic                   split_take;
+  rd_visit_t              split_visit;
+  logic                   visit_valid_q;
+  rd_visit_t              visit_q;
+  logic      [  LA_W-1:0] visit_la_q;
+  logic      [PART_W-1:0] visit_part_q;
+
+  assign split_valid = from_atom || skid_rsplit_ar_valid;
+  assign split_take  = !visit_valid_q || ing_rsplit_visit_take;
+  assign visit_fire  = split_valid && split_take;
 
   always_comb begin
-    rsplit_ing_visit           = '0;
-    rsplit_ing_visit.id        = burst_id;
-    rsplit_ing_visit.offset    = addr[LINE_OFF_W-1:0];
-    rsplit_ing_visit.size      = burst_size;
-    rsplit_ing_visit.burst     = burst_type;
-    rsplit_ing_visit.wrap_mask = visit_wrap_mask;
-    rsplit_ing_visit.beats     = visit_beats;
-    rsplit_ing_visit.last      = visit_last;
-    rsplit_ing_visit.err       = burst_err;
+    split_visit           = '0;
+    split_visit.id        = burst_id;
+    split_visit.offset    = addr[LINE_OFF_W-1:0];
+    split_visit.size      = burst_size;
+    split_visit.burst     = burst_type;
+    split_visit.wrap_mask = visit_wrap_mask;
+    split_visit.beats     = visit_beats;
+    split_visit.last      = visit_last;
+    split_visit.err       = burst_err;
   end
-
-  assign rsplit_ing_visit_la = addr[ADDR_W-1:LINE_OFF_W];
-  assign rsplit_ing_visit_part = burst_user;
 
   // Retire the burst on its last visit
   assign rsplit_skid_ar_pop = visit_fire && visit_last && !from_atom;
@@ -189,7 +195,7 @@ module frb_ing_rsplit
       held_q      <= 1'b0;
       left_q      <= '0;
     end else begin
-      held_q      <= rsplit_ing_visit_valid && !ing_rsplit_visit_take;
+      held_q      <= split_valid && !split_take;
       from_atom_q <= from_atom;
       if (visit_fire) begin
         active_q <= !visit_last;
@@ -203,5 +209,28 @@ module frb_ing_rsplit
       addr_q <= addr_next;
     end
   end
+
+  // Offer the visit from a register. The crossbar ready then reaches only
+  // the load enables here, and the slot request starts at a flop.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      visit_valid_q <= 1'b0;
+    end else if (split_take) begin
+      visit_valid_q <= split_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (visit_fire) begin
+      visit_q      <= split_visit;
+      visit_la_q   <= addr[ADDR_W-1:LINE_OFF_W];
+      visit_part_q <= burst_user;
+    end
+  end
+
+  assign rsplit_ing_visit_valid = visit_valid_q;
+  assign rsplit_ing_visit       = visit_q;
+  assign rsplit_ing_visit_la    = visit_la_q;
+  assign rsplit_ing_visit_part  = visit_part_q;
 
 endmodule

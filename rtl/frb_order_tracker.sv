@@ -74,6 +74,7 @@ module frb_order_tracker
   logic                                        alloc_fire;
   logic       [  RD_SLOTS-1:0]                 alloc_match;
   logic                                        alloc_wait;
+  logic                                        alloc_wait_live;
   logic       [  RD_TAG_W-1:0]                 alloc_wait_slot;
 
   // Slice responses
@@ -166,18 +167,17 @@ module frb_order_tracker
   assign trk_ing_rd_slot = offer_slot_q;
   assign alloc_fire = ing_trk_rd_valid && trk_ing_rd_ready;
 
-  // Chain the new slot behind the youngest slot of its ID. A slot that leaves
+  // Chain the new slot behind the youngest slot of its ID. An ID has at
+  // most one tail, so the match is encoded with an OR. A slot that leaves
   // in this cycle is no longer waited for.
   always_comb begin
     alloc_wait_slot = '0;
     for (int s = 0; s < RD_SLOTS; s++) begin
-      alloc_match[s] = slot_valid_q[s] && slot_tail_q[s] && (slot_id_q[s] == ing_trk_rd.id) &&
-          !(release_slot && (sel_slot == RD_TAG_W'(s)));
-      if (alloc_match[s]) begin
-        alloc_wait_slot = RD_TAG_W'(s);
-      end
+      alloc_match[s]  = slot_valid_q[s] && slot_tail_q[s] && (slot_id_q[s] == ing_trk_rd.id);
+      alloc_wait_slot = alloc_wait_slot | (alloc_match[s] ? RD_TAG_W'(s) : '0);
     end
     alloc_wait = |alloc_match;
+    alloc_wait_live = alloc_wait && !(release_slot && (alloc_wait_slot == sel_slot));
   end
 
   // Decode slice responses
@@ -333,7 +333,7 @@ module frb_order_tracker
         slot_err_q[alloc_slot]       <= ing_trk_rd.err;
         slot_resp_q[alloc_slot]      <= RESP_OKAY;
         slot_arrived_q[alloc_slot]   <= '0;
-        slot_wait_q[alloc_slot]      <= alloc_wait;
+        slot_wait_q[alloc_slot]      <= alloc_wait_live;
         slot_wait_slot_q[alloc_slot] <= alloc_wait_slot;
         slot_tail_q[alloc_slot]      <= 1'b1;
         slot_sent_q[alloc_slot]      <= 1'b0;

@@ -34,7 +34,12 @@ module frb_axi_ingress_chk
     input req_flit_t                ing_xbar_req_flit,
     input logic                     skid_w_pop,
     input logic                     skid_w_last,
-    input logic                     burst_last_beat
+    input logic                     burst_last_beat,
+    input logic                     visit_valid,
+    input logic                     visit_take,
+    input rd_visit_t                visit,
+    input logic      [    LA_W-1:0] visit_la,
+    input logic      [  PART_W-1:0] visit_part
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -127,6 +132,15 @@ module frb_axi_ingress_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     req_fire && (ing_xbar_req_flit.hdr.kind == OP_READ) |->
       ing_trk_rd_valid && trk_ing_rd_ready && !ing_trk_rd.err);
+  a_visit_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    visit_valid && !visit_take |=> visit_valid && $stable(
+      visit
+  ) && $stable(
+      visit_la
+  ) && $stable(
+      visit_part
+  ));
   a_visit_beats :
   assert property (@(posedge clk) disable iff (!rst_n)
     ing_trk_rd_valid |-> (ing_trk_rd.beats != '0) && (ing_trk_rd.beats <= 7'd64));
@@ -174,5 +188,10 @@ bind frb_axi_ingress frb_axi_ingress_chk u_chk (
     .ing_xbar_req_flit   (ing_xbar_req_flit),
     .skid_w_pop          (skid_w_pop),
     .skid_w_last         (skid_w.last),
-    .burst_last_beat     (u_wgather.beat_last)
+    .burst_last_beat     (u_wgather.beat_last),
+    .visit_valid         (visit_valid),
+    .visit_take          (visit_take),
+    .visit               (visit),
+    .visit_la            (visit_la),
+    .visit_part          (visit_part)
 );

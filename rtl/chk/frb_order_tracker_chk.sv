@@ -7,39 +7,42 @@ module frb_order_tracker_chk
   import frb_pkg::*;
 (
     /* verilator lint_off UNUSEDSIGNAL */  // only some fields of each struct are checked
-    input logic                            clk,
-    input logic                            rst_n,
-    input logic                            ing_trk_rd_valid,
-    input logic                            trk_ing_rd_ready,
-    input logic      [  RD_TAG_W-1:0]      trk_ing_rd_slot,
-    input rd_visit_t                       ing_trk_rd,
-    input logic                            ing_trk_wr_valid,
-    input logic                            trk_ing_wr_ready,
-    input logic      [  WR_TAG_W-1:0]      trk_ing_wr_entry,
-    input wr_burst_t                       ing_trk_wr,
-    input logic                            ing_trk_wvisit_valid,
-    input wr_visit_t                       ing_trk_wvisit,
-    input logic                            xbar_trk_rsp_valid,
-    input rsp_t                            xbar_trk_rsp,
-    input logic                            trk_axi_r_valid,
-    input logic                            axi_trk_r_ready,
-    input axi_r_t                          trk_axi_r,
-    input logic                            trk_axi_b_valid,
-    input logic                            axi_trk_b_ready,
-    input axi_b_t                          trk_axi_b,
-    input logic      [  RD_SLOTS-1:0]      slot_valid_q,
-    input logic      [  RD_SLOTS-1:0][1:0] slot_arrived_q,
-    input logic      [  RD_SLOTS-1:0]      slot_err_q,
-    input logic      [  RD_SLOTS-1:0]      slot_sent_q,
-    input logic                            issue,
-    input logic                            cur_valid_q,
-    input logic      [  RD_TAG_W-1:0]      sel_slot,
-    input logic      [WR_ENTRIES-1:0]      entry_valid_q,
-    input logic      [WR_ENTRIES-1:0]      entry_sent_q,
-    input logic      [WR_ENTRIES-1:0]      entry_no_ack_q,
-    input logic      [WR_ENTRIES-1:0][7:0] entry_open_q,
-    input logic                            b_push,
-    input logic      [  WR_TAG_W-1:0]      b_entry
+    input logic                                     clk,
+    input logic                                     rst_n,
+    input logic                                     ing_trk_rd_valid,
+    input logic                                     trk_ing_rd_ready,
+    input logic      [  RD_TAG_W-1:0]               trk_ing_rd_slot,
+    input rd_visit_t                                ing_trk_rd,
+    input logic                                     ing_trk_wr_valid,
+    input logic                                     trk_ing_wr_ready,
+    input logic      [  WR_TAG_W-1:0]               trk_ing_wr_entry,
+    input wr_burst_t                                ing_trk_wr,
+    input logic                                     ing_trk_wvisit_valid,
+    input wr_visit_t                                ing_trk_wvisit,
+    input logic                                     xbar_trk_rsp_valid,
+    input rsp_t                                     xbar_trk_rsp,
+    input logic                                     trk_axi_r_valid,
+    input logic                                     axi_trk_r_ready,
+    input axi_r_t                                   trk_axi_r,
+    input logic                                     trk_axi_b_valid,
+    input logic                                     axi_trk_b_ready,
+    input axi_b_t                                   trk_axi_b,
+    input logic      [  RD_SLOTS-1:0]               slot_valid_q,
+    input logic      [  RD_SLOTS-1:0][         1:0] slot_arrived_q,
+    input logic      [  RD_SLOTS-1:0]               slot_err_q,
+    input logic      [  RD_SLOTS-1:0]               slot_sent_q,
+    input logic                                     issue,
+    input logic                                     cur_valid_q,
+    input logic      [  RD_TAG_W-1:0]               sel_slot,
+    input logic      [  RD_SLOTS-1:0]               slot_wait_q,
+    input logic      [  RD_SLOTS-1:0][RD_TAG_W-1:0] slot_wait_slot_q,
+    input logic      [  RD_SLOTS-1:0]               alloc_match,
+    input logic      [WR_ENTRIES-1:0]               entry_valid_q,
+    input logic      [WR_ENTRIES-1:0]               entry_sent_q,
+    input logic      [WR_ENTRIES-1:0]               entry_no_ack_q,
+    input logic      [WR_ENTRIES-1:0][         7:0] entry_open_q,
+    input logic                                     b_push,
+    input logic      [  WR_TAG_W-1:0]               b_entry
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -62,6 +65,7 @@ module frb_order_tracker_chk
   logic                                r_fire;
   logic                                r_last;
   logic                                rd_alloc;
+  logic                                wait_on_gone;
 
   assign r_fire = trk_axi_r_valid && axi_trk_r_ready;
   assign r_last = r_fire && trk_axi_r.last;
@@ -105,6 +109,17 @@ module frb_order_tracker_chk
       if (entry_valid_q[e] && (e != int'(b_entry)) && (entry_id_q[e] == entry_id_q[b_entry]) &&
           (entry_seq_q[e] < entry_seq_q[b_entry])) begin
         older_entry_waits = 1'b1;
+      end
+    end
+  end
+
+  // Look for a slot that waits on a slot with nothing left to send
+  always_comb begin
+    wait_on_gone = 1'b0;
+    for (int s = 0; s < RD_SLOTS; s++) begin
+      if (slot_valid_q[s] && slot_wait_q[s] && (!slot_valid_q[slot_wait_slot_q[s]] ||
+          slot_sent_q[slot_wait_slot_q[s]])) begin
+        wait_on_gone = 1'b1;
       end
     end
   end
@@ -198,6 +213,12 @@ module frb_order_tracker_chk
   a_b_in_id_order :
   assert property (@(posedge clk) disable iff (!rst_n) b_push |-> !older_entry_waits);
 
+  // Read chains stay well formed
+  a_one_tail_per_id :
+  assert property (@(posedge clk) disable iff (!rst_n) ing_trk_rd_valid |-> $onehot0(alloc_match));
+  a_wait_on_live_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) !wait_on_gone);
+
   // B only once the last W is in and every visit is acknowledged
   a_b_after_last_visit :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -233,6 +254,9 @@ bind frb_order_tracker frb_order_tracker_chk u_chk (
     .issue               (issue),
     .cur_valid_q         (cur_valid_q),
     .sel_slot            (sel_slot),
+    .slot_wait_q         (slot_wait_q),
+    .slot_wait_slot_q    (slot_wait_slot_q),
+    .alloc_match         (alloc_match),
     .entry_valid_q       (entry_valid_q),
     .entry_sent_q        (entry_sent_q),
     .entry_no_ack_q      (entry_no_ack_q),

@@ -1111,7 +1111,7 @@ module tb_ports;
       $display(
           "tb_ports: AR handshake to read flit %0d cycles, slice response to RVALID %0d cycles",
           read_flit_cycle - ar_fire_cycle, first_rvalid_cycle - first_rsp_cycle);
-      if (read_flit_cycle - ar_fire_cycle > 1) fail("ingress takes more than its one cycle");
+      if (read_flit_cycle - ar_fire_cycle > 2) fail("ingress takes more than its two cycles");
       if (first_rvalid_cycle - first_rsp_cycle > 1) fail("tracker takes more than its one cycle");
     end
 
