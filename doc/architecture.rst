@@ -543,7 +543,8 @@ Read hit latency
 ----------------
 
 The limit is 14 cycles from the AR handshake to the first R beat with the
-cache idle. The planned path takes ten.
+cache idle. The path takes eleven, because the read splitter registers each
+line visit and the op pool grants an idle source one cycle after it asks.
 
 .. list-table::
    :header-rows: 1
@@ -554,18 +555,20 @@ cache idle. The planned path takes ten.
    * - 1
      - AR in the ingress input register
    * - 2
-     - Split, slice hash, read slot, request to the slice
+     - Split and slice hash into the visit register
    * - 3
-     - Source FIFO and arbiter
-   * - 4 to 6
+     - Read slot, request offered to the slice
+   * - 4
+     - Op pool grant and flit accepted
+   * - 5
+     - Header read, source FIFO and arbiter
+   * - 6 to 8
      - T0, T1, T2
-   * - 7
-     - Macro read
-   * - 8
-     - Data out, response to the order tracker
    * - 9
-     - Slot write, with bypass to R when the slot is first in line
+     - Macro read
    * - 10
+     - Response queue, response to the order tracker, bypass to R
+   * - 11
      - ``RVALID``
 
 Throughput

@@ -65,12 +65,12 @@ are not written yet.
 
 | Measure | Limit or target | Result | Make target |
 |---|---|---|---|
-| Read hit latency, cache idle, AR to first R beat | at most 14 cycles | 10 cycles (`top_hit_latency`) | `make test` |
+| Read hit latency, cache idle, AR to first R beat | at most 14 cycles | 11 cycles (`top_hit_latency`) | `make test` |
 | Reset walk, reset to STATUS.INIT_DONE | at most 1,024 cycles | 513 cycles (`top_reset_access`) | `make test` |
 | Fill bandwidth, streaming misses, 100-cycle memory | about 16 GB/s | 12.4 GB/s (`top_fill_bandwidth`, fails) | `make test` |
-| Flops per slice instance, outside macros | under 12,000 | 3,965 | `make synth` |
-| Flops of the whole block divided by four | under 12,000 | 6,698 | `make synth` |
-| Worst setup slack at 400 MHz, slow corner, synthesis layout estimate | not negative | +5.8 ps | `make synth` |
+| Flops per slice instance, outside macros | under 12,000 | 3,964 | `make synth` |
+| Flops of the whole block divided by four | under 12,000 | 6,733 | `make synth` |
+| Worst setup slack at 400 MHz, slow corner, synthesis layout estimate | not negative | +11.3 ps | `make synth` |
 | Line coverage of the RTL | at least 90% | 100.0%, 329 of 329 points (13 points of units not built waived) | `make coverage` |
 | Branch coverage of the RTL | at least 90% | 99.8%, 503 of 504 points (12 points of units not built waived) | `make coverage` |
 | Deliberate test bugs killed | every one of 30, at most two waived | 29 killed, 1 survived and waived (row 13, reason in `dv/mutants/waivers.txt`) | `make mutants` |
@@ -89,7 +89,7 @@ stream are not measured, because those engines are not built.
 - The sketch and stash throughput targets and their combined target are not measured, because those engines are not built.
 - `top_fill_bandwidth` fails: fills reach 12.4 GB/s against the required 16 GB/s, because the 256-bit memory read channel caps fills at 12.8 GB/s at 400 MHz.
 - Place and route, the equivalence check of the routed netlist, gate-level simulation and formal proofs have not been run, and their make targets do not exist yet.
-- Timing is known only from the synthesis layout estimate (+5.8 ps), which meets the clock with almost no margin. The path with the least slack runs from a port's read splitter through its request to the slot allocation of its order tracker. Before wide nets are buffered, synthesis reports -583 ps inside the order tracker's per-ID dependency logic.
+- Timing is known only from the synthesis layout estimate (+11.3 ps, worst path in a slice's tag pipeline), which meets the clock with little margin. Before wide nets are buffered, synthesis reports -479 ps (in a slice's op pool issue logic and in the order tracker's response path); these paths have not been shortened further.
 - A hand count of the complete design (coalescing buffer included) gives about 12,300 flops a slice, over the limit of 12,000. It has not been confirmed by synthesis.
 - Design-review findings that need units not built yet have no test: rows 1, 3, 6, 8, 11, 12, A, B, D, E, R1 to R4 and R6 of `doc/design_review.rst`, and the maintenance parts of rows 2, 5 and 10.
 - The data array assumes that a macro's read data stays valid while a fill writes another row of the same macro pair. The simulation models behave so, but the macros' Liberty files do not state it.
