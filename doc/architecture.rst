@@ -545,6 +545,8 @@ Read hit latency
 The limit is 14 cycles from the AR handshake to the first R beat with the
 cache idle. The path takes eleven, because the read splitter registers each
 line visit and the op pool grants an idle source one cycle after it asks.
+The table places each step in its cycle from the registers of the RTL. Only
+the total is measured, by ``top_hit_latency``.
 
 .. list-table::
    :header-rows: 1
