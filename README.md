@@ -71,8 +71,8 @@ are not written yet.
 | Flops per slice instance, outside macros | under 12,000 | 3,964 | `make synth` |
 | Flops of the whole block divided by four | under 12,000 | 6,733 | `make synth` |
 | Worst setup slack at 400 MHz, slow corner, synthesis layout estimate | not negative | +11.3 ps | `make synth` |
-| Line coverage of the RTL | at least 90% | 100.0%, 329 of 329 points (13 points of units not built waived) | `make coverage` |
-| Branch coverage of the RTL | at least 90% | 99.8%, 503 of 504 points (12 points of units not built waived) | `make coverage` |
+| Line coverage of the RTL | at least 90% | 100.0%, 332 of 332 points (13 points of units not built waived) | `make coverage` |
+| Branch coverage of the RTL | at least 90% | 99.8%, 505 of 506 points (12 points of units not built waived) | `make coverage` |
 | Deliberate test bugs killed | every one of 30, at most two waived | 29 killed, 1 survived and waived (row 13, reason in `dv/mutants/waivers.txt`) | `make mutants` |
 | Message protocol model | no error | 7,814,388 states, no error | `make model` |
 | Pipeline protocol model | no error | 2,602,653 states, no error | `make model` |
