@@ -253,6 +253,30 @@ package frb_pkg;
     logic [DATA_W-1:0]    data;
   } fill_wr_t;
 
+  // Maintenance commands from the engines; software commands come through
+  // the maintenance registers and are served in the same arrival order
+  localparam int NUM_MNT_ORG = 3;
+  localparam int ORG_SLOT0 = 0;
+  localparam int ORG_SLOT1 = 1;
+  localparam int ORG_STASH = 2;
+
+  // Maintenance command; the range is [start_la, end_la) in line addresses
+  typedef struct packed {
+    maint_op_e         op;
+    logic              by_range;
+    logic [PART_W-1:0] part;
+    logic [LA_W-1:0]   start_la;
+    logic [LA_W-1:0]   end_la;
+  } maint_cmd_t;
+
+  // Register access handed from the APB block to an engine in the access phase
+  typedef struct packed {
+    logic                  write;
+    logic [APB_ADDR_W-1:0] addr;
+    logic [APB_DATA_W-1:0] wdata;
+    logic [3:0]            strb;
+  } reg_acc_t;
+
   // Slice events for the counters
   typedef struct packed {
     logic hit;
