@@ -9,8 +9,8 @@ A second pass over the fixed plan found five more cases, listed as A to E. The
 table keeps every finding with its fix and the test or run that covers it.
 
 A third pass took the design's departures from its first plan and worked cases
-through them by hand against *Fribourg-LLC interface* and *Fribourg-LLC
-architecture*, without simulation or synthesis. It found seven more faults,
+through them against *Fribourg-LLC interface* and *Fribourg-LLC
+architecture*, on paper, without simulation or synthesis. It found seven more faults,
 listed as R1 to R7. Several of their fixes land with units that are still to
 be written (the stash engine, the coalescing buffer and maintenance), and the
 rows say which.
