@@ -47,6 +47,9 @@ package frb_pkg;
   localparam int WR_ENTRIES = 16;
   localparam int WR_TAG_W = 4;
 
+  // AXI subordinate ports
+  localparam int NUM_PORTS = 2;
+
   // Op sources, also the destinations of slice responses
   localparam int NUM_SRC = 5;
   localparam int SRC_W = 3;

@@ -153,8 +153,6 @@ module frb_top
     output logic irq
 );
 
-  localparam int NUM_PORTS = 2;
-
   // AXI subordinate channels, packed per port
   logic       [ NUM_PORTS-1:0]               axi_ing_aw_valid;
   logic       [ NUM_PORTS-1:0]               ing_axi_aw_ready;
@@ -185,12 +183,28 @@ module frb_top
   wr_visit_t  [ NUM_PORTS-1:0]               ing_trk_wvisit;
 
   // Sources to crossbar
-  logic       [   NUM_SRC-1:0]               src_xbar_req_valid;
-  logic       [   NUM_SRC-1:0]               xbar_src_req_ready;
-  logic       [   NUM_SRC-1:0][ SLICE_W-1:0] src_xbar_req_slice;
-  req_flit_t  [   NUM_SRC-1:0]               src_xbar_req_flit;
-  logic       [   NUM_SRC-1:0]               xbar_src_rsp_valid;
-  rsp_t       [   NUM_SRC-1:0]               xbar_src_rsp;
+  logic       [ NUM_PORTS-1:0]               ing_xbar_req_valid;
+  logic       [ NUM_PORTS-1:0]               xbar_ing_req_ready;
+  logic       [ NUM_PORTS-1:0][ SLICE_W-1:0] ing_xbar_req_slice;
+  req_flit_t  [ NUM_PORTS-1:0]               ing_xbar_req_flit;
+  logic       [ NUM_PORTS-1:0]               xbar_ing_rsp_valid;
+  rsp_t       [ NUM_PORTS-1:0]               xbar_ing_rsp;
+  logic                                      stash_xbar_req_valid;
+  logic                                      xbar_stash_req_ready;
+  logic       [   SLICE_W-1:0]               stash_xbar_req_slice;
+  req_flit_t                                 stash_xbar_req_flit;
+  logic       [NUM_SLICES-1:0]               skt_xbar_req_valid;
+  logic       [NUM_SLICES-1:0]               xbar_skt_req_ready;
+  req_flit_t  [NUM_SLICES-1:0]               skt_xbar_req_flit;
+  logic       [NUM_SLICES-1:0]               mnt_xbar_req_valid;
+  logic       [NUM_SLICES-1:0]               xbar_mnt_req_ready;
+  req_flit_t  [NUM_SLICES-1:0]               mnt_xbar_req_flit;
+  logic       [NUM_SLICES-1:0]               xbar_skt_rsp_valid;
+  rsp_t       [NUM_SLICES-1:0]               xbar_skt_rsp;
+  logic       [NUM_SLICES-1:0]               xbar_stash_rsp_valid;
+  rsp_t       [NUM_SLICES-1:0]               xbar_stash_rsp;
+  logic       [NUM_SLICES-1:0]               xbar_mnt_rsp_valid;
+  rsp_t       [NUM_SLICES-1:0]               xbar_mnt_rsp;
 
   // Crossbar to slices
   logic       [NUM_SLICES-1:0][ NUM_SRC-1:0] xbar_slc_req_valid;
@@ -358,10 +372,10 @@ module frb_top
         .ing_trk_wr          (ing_trk_wr[p]),
         .ing_trk_wvisit_valid(ing_trk_wvisit_valid[p]),
         .ing_trk_wvisit      (ing_trk_wvisit[p]),
-        .ing_xbar_req_valid  (src_xbar_req_valid[p]),
-        .xbar_ing_req_ready  (xbar_src_req_ready[p]),
-        .ing_xbar_req_slice  (src_xbar_req_slice[p]),
-        .ing_xbar_req_flit   (src_xbar_req_flit[p]),
+        .ing_xbar_req_valid  (ing_xbar_req_valid[p]),
+        .xbar_ing_req_ready  (xbar_ing_req_ready[p]),
+        .ing_xbar_req_slice  (ing_xbar_req_slice[p]),
+        .ing_xbar_req_flit   (ing_xbar_req_flit[p]),
         .regs_ing_part_mode  (regs_slc_part_mode)
     );
 
@@ -378,8 +392,8 @@ module frb_top
         .ing_trk_wr          (ing_trk_wr[p]),
         .ing_trk_wvisit_valid(ing_trk_wvisit_valid[p]),
         .ing_trk_wvisit      (ing_trk_wvisit[p]),
-        .xbar_trk_rsp_valid  (xbar_src_rsp_valid[p]),
-        .xbar_trk_rsp        (xbar_src_rsp[p]),
+        .xbar_trk_rsp_valid  (xbar_ing_rsp_valid[p]),
+        .xbar_trk_rsp        (xbar_ing_rsp[p]),
         .trk_axi_r_valid     (trk_axi_r_valid[p]),
         .axi_trk_r_ready     (axi_trk_r_ready[p]),
         .trk_axi_r           (trk_axi_r[p]),
@@ -390,31 +404,49 @@ module frb_top
   end
 
   // Tie off the sketch, stash and maintenance sources
-  for (genvar s = NUM_PORTS; s < NUM_SRC; s++) begin : g_idle_src
-    assign src_xbar_req_valid[s] = 1'b0;
-    assign src_xbar_req_slice[s] = '0;
-    assign src_xbar_req_flit[s]  = '0;
-  end
+  assign stash_xbar_req_valid = 1'b0;
+  assign stash_xbar_req_slice = '0;
+  assign stash_xbar_req_flit  = '0;
+  assign skt_xbar_req_valid   = '0;
+  assign skt_xbar_req_flit    = '0;
+  assign mnt_xbar_req_valid   = '0;
+  assign mnt_xbar_req_flit    = '0;
 
   assign dig_tready   = 1'b0;
   assign stash_tready = 1'b0;
 
   // Crossbar
   frb_xbar u_xbar (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .src_xbar_req_valid(src_xbar_req_valid),
-      .xbar_src_req_ready(xbar_src_req_ready),
-      .src_xbar_req_slice(src_xbar_req_slice),
-      .src_xbar_req_flit (src_xbar_req_flit),
-      .xbar_slc_req_valid(xbar_slc_req_valid),
-      .slc_xbar_req_ready(slc_xbar_req_ready),
-      .xbar_slc_req_flit (xbar_slc_req_flit),
-      .slc_xbar_rsp_valid(slc_xbar_rsp_valid),
-      .xbar_slc_rsp_ready(xbar_slc_rsp_ready),
-      .slc_xbar_rsp      (slc_xbar_rsp),
-      .xbar_src_rsp_valid(xbar_src_rsp_valid),
-      .xbar_src_rsp      (xbar_src_rsp)
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .ing_xbar_req_valid  (ing_xbar_req_valid),
+      .xbar_ing_req_ready  (xbar_ing_req_ready),
+      .ing_xbar_req_slice  (ing_xbar_req_slice),
+      .ing_xbar_req_flit   (ing_xbar_req_flit),
+      .stash_xbar_req_valid(stash_xbar_req_valid),
+      .xbar_stash_req_ready(xbar_stash_req_ready),
+      .stash_xbar_req_slice(stash_xbar_req_slice),
+      .stash_xbar_req_flit (stash_xbar_req_flit),
+      .skt_xbar_req_valid  (skt_xbar_req_valid),
+      .xbar_skt_req_ready  (xbar_skt_req_ready),
+      .skt_xbar_req_flit   (skt_xbar_req_flit),
+      .mnt_xbar_req_valid  (mnt_xbar_req_valid),
+      .xbar_mnt_req_ready  (xbar_mnt_req_ready),
+      .mnt_xbar_req_flit   (mnt_xbar_req_flit),
+      .xbar_slc_req_valid  (xbar_slc_req_valid),
+      .slc_xbar_req_ready  (slc_xbar_req_ready),
+      .xbar_slc_req_flit   (xbar_slc_req_flit),
+      .slc_xbar_rsp_valid  (slc_xbar_rsp_valid),
+      .xbar_slc_rsp_ready  (xbar_slc_rsp_ready),
+      .slc_xbar_rsp        (slc_xbar_rsp),
+      .xbar_ing_rsp_valid  (xbar_ing_rsp_valid),
+      .xbar_ing_rsp        (xbar_ing_rsp),
+      .xbar_skt_rsp_valid  (xbar_skt_rsp_valid),
+      .xbar_skt_rsp        (xbar_skt_rsp),
+      .xbar_stash_rsp_valid(xbar_stash_rsp_valid),
+      .xbar_stash_rsp      (xbar_stash_rsp),
+      .xbar_mnt_rsp_valid  (xbar_mnt_rsp_valid),
+      .xbar_mnt_rsp        (xbar_mnt_rsp)
   );
 
   // Slices
@@ -545,9 +577,15 @@ module frb_top
     stash_tvalid,
     stash_tdata,
     stash_tlast,
-    xbar_src_req_ready[NUM_SRC-1:NUM_PORTS],
-    xbar_src_rsp_valid[NUM_SRC-1:NUM_PORTS],
-    xbar_src_rsp[NUM_SRC-1:NUM_PORTS],
+    xbar_stash_req_ready,
+    xbar_skt_req_ready,
+    xbar_mnt_req_ready,
+    xbar_skt_rsp_valid,
+    xbar_skt_rsp,
+    xbar_stash_rsp_valid,
+    xbar_stash_rsp,
+    xbar_mnt_rsp_valid,
+    xbar_mnt_rsp,
     slc_mnt_wbb_busy
   };
 

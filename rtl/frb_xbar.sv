@@ -6,11 +6,25 @@ module frb_xbar
     input logic clk,
     input logic rst_n,
 
-    // Sources
-    input  logic      [NUM_SRC-1:0]              src_xbar_req_valid,
-    output logic      [NUM_SRC-1:0]              xbar_src_req_ready,
-    input  logic      [NUM_SRC-1:0][SLICE_W-1:0] src_xbar_req_slice,
-    input  req_flit_t [NUM_SRC-1:0]              src_xbar_req_flit,
+    // Ingress units, steered by slice
+    input  logic      [NUM_PORTS-1:0]              ing_xbar_req_valid,
+    output logic      [NUM_PORTS-1:0]              xbar_ing_req_ready,
+    input  logic      [NUM_PORTS-1:0][SLICE_W-1:0] ing_xbar_req_slice,
+    input  req_flit_t [NUM_PORTS-1:0]              ing_xbar_req_flit,
+
+    // Stash engine, steered by slice
+    input  logic                 stash_xbar_req_valid,
+    output logic                 xbar_stash_req_ready,
+    input  logic      [SLICE_W-1:0] stash_xbar_req_slice,
+    input  req_flit_t            stash_xbar_req_flit,
+
+    // Sketch engine and maintenance walkers, one channel per slice
+    input  logic      [NUM_SLICES-1:0] skt_xbar_req_valid,
+    output logic      [NUM_SLICES-1:0] xbar_skt_req_ready,
+    input  req_flit_t [NUM_SLICES-1:0] skt_xbar_req_flit,
+    input  logic      [NUM_SLICES-1:0] mnt_xbar_req_valid,
+    output logic      [NUM_SLICES-1:0] xbar_mnt_req_ready,
+    input  req_flit_t [NUM_SLICES-1:0] mnt_xbar_req_flit,
 
     // Slices
     output logic      [NUM_SLICES-1:0][NUM_SRC-1:0] xbar_slc_req_valid,
@@ -20,76 +34,107 @@ module frb_xbar
     output logic      [NUM_SLICES-1:0]              xbar_slc_rsp_ready,
     input  rsp_t      [NUM_SLICES-1:0]              slc_xbar_rsp,
 
-    // Responses to sources, always accepted
-    output logic [NUM_SRC-1:0] xbar_src_rsp_valid,
-    output rsp_t [NUM_SRC-1:0] xbar_src_rsp
+    // Responses to the order trackers, one slice a cycle each
+    output logic [NUM_PORTS-1:0] xbar_ing_rsp_valid,
+    output rsp_t [NUM_PORTS-1:0] xbar_ing_rsp,
+
+    // Responses to the engines, every slice at once
+    output logic [NUM_SLICES-1:0] xbar_skt_rsp_valid,
+    output rsp_t [NUM_SLICES-1:0] xbar_skt_rsp,
+    output logic [NUM_SLICES-1:0] xbar_stash_rsp_valid,
+    output rsp_t [NUM_SLICES-1:0] xbar_stash_rsp,
+    output logic [NUM_SLICES-1:0] xbar_mnt_rsp_valid,
+    output rsp_t [NUM_SLICES-1:0] xbar_mnt_rsp
 );
 
-  logic [NUM_SRC-1:0][NUM_SLICES-1:0] rsp_request;
-  logic [NUM_SRC-1:0][NUM_SLICES-1:0] rsp_grant;
-  logic [NUM_SLICES-1:0][NUM_SRC-1:0] rsp_grant_by_slice;
+  logic [NUM_PORTS-1:0][NUM_SLICES-1:0] rsp_request;
+  logic [NUM_PORTS-1:0][NUM_SLICES-1:0] rsp_grant;
+  logic [NUM_SLICES-1:0]                rsp_to_engine;
 
   // Steer requests to their slice
   always_comb begin
     for (int slice = 0; slice < NUM_SLICES; slice++) begin
-      for (int src = 0; src < NUM_SRC; src++) begin
-        xbar_slc_req_valid[slice][src] = src_xbar_req_valid[src] &&
-            (src_xbar_req_slice[src] == SLICE_W'(slice));
-        xbar_slc_req_flit[slice][src] = src_xbar_req_flit[src];
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        xbar_slc_req_valid[slice][port] = ing_xbar_req_valid[port] &&
+            (ing_xbar_req_slice[port] == SLICE_W'(slice));
+        xbar_slc_req_flit[slice][port] = ing_xbar_req_flit[port];
       end
+      xbar_slc_req_valid[slice][SRC_STASH] = stash_xbar_req_valid &&
+          (stash_xbar_req_slice == SLICE_W'(slice));
+      xbar_slc_req_flit[slice][SRC_STASH] = stash_xbar_req_flit;
+      xbar_slc_req_valid[slice][SRC_SKETCH] = skt_xbar_req_valid[slice];
+      xbar_slc_req_flit[slice][SRC_SKETCH] = skt_xbar_req_flit[slice];
+      xbar_slc_req_valid[slice][SRC_MAINT] = mnt_xbar_req_valid[slice];
+      xbar_slc_req_flit[slice][SRC_MAINT] = mnt_xbar_req_flit[slice];
     end
   end
 
   // Return the ready of the addressed slice
   always_comb begin
-    for (int src = 0; src < NUM_SRC; src++) begin
-      xbar_src_req_ready[src] = slc_xbar_req_ready[src_xbar_req_slice[src]][src];
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      xbar_ing_req_ready[port] = slc_xbar_req_ready[ing_xbar_req_slice[port]][port];
+    end
+    xbar_stash_req_ready = slc_xbar_req_ready[stash_xbar_req_slice][SRC_STASH];
+    for (int slice = 0; slice < NUM_SLICES; slice++) begin
+      xbar_skt_req_ready[slice] = slc_xbar_req_ready[slice][SRC_SKETCH];
+      xbar_mnt_req_ready[slice] = slc_xbar_req_ready[slice][SRC_MAINT];
     end
   end
 
   // Sort responses by destination
   always_comb begin
-    for (int dst = 0; dst < NUM_SRC; dst++) begin
-      for (int slice = 0; slice < NUM_SLICES; slice++) begin
-        rsp_request[dst][slice] = slc_xbar_rsp_valid[slice] &&
-            (slc_xbar_rsp[slice].dst == src_e'(dst));
+    for (int slice = 0; slice < NUM_SLICES; slice++) begin
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        rsp_request[port][slice] = slc_xbar_rsp_valid[slice] &&
+            (slc_xbar_rsp[slice].dst == src_e'(port));
       end
+      xbar_skt_rsp_valid[slice] = slc_xbar_rsp_valid[slice] &&
+          (slc_xbar_rsp[slice].dst == SRC_SKETCH);
+      xbar_stash_rsp_valid[slice] = slc_xbar_rsp_valid[slice] &&
+          (slc_xbar_rsp[slice].dst == SRC_STASH);
+      xbar_mnt_rsp_valid[slice] = slc_xbar_rsp_valid[slice] &&
+          (slc_xbar_rsp[slice].dst == SRC_MAINT);
+      xbar_skt_rsp[slice] = slc_xbar_rsp[slice];
+      xbar_stash_rsp[slice] = slc_xbar_rsp[slice];
+      xbar_mnt_rsp[slice] = slc_xbar_rsp[slice];
+      rsp_to_engine[slice] = xbar_skt_rsp_valid[slice] || xbar_stash_rsp_valid[slice] ||
+          xbar_mnt_rsp_valid[slice];
     end
   end
 
-  // Arbitrate per destination
-  for (genvar dst = 0; dst < NUM_SRC; dst++) begin : g_rsp_arb
+  // Arbitrate per order tracker, which takes one beat a cycle
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_rsp_arb
     frb_rr_arb #(
         .N(NUM_SLICES)
     ) u_arb (
         .clk    (clk),
         .rst_n  (rst_n),
-        .req    (rsp_request[dst]),
+        .req    (rsp_request[port]),
         .advance(1'b1),
-        .grant  (rsp_grant[dst])
+        .grant  (rsp_grant[port])
     );
   end
 
-  // Drive each destination from its winner
+  // Drive each tracker from its winner
   always_comb begin
-    for (int dst = 0; dst < NUM_SRC; dst++) begin
-      xbar_src_rsp_valid[dst] = |rsp_request[dst];
-      xbar_src_rsp[dst] = '0;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      xbar_ing_rsp_valid[port] = |rsp_request[port];
+      xbar_ing_rsp[port] = '0;
       for (int slice = 0; slice < NUM_SLICES; slice++) begin
-        if (rsp_grant[dst][slice]) begin
-          xbar_src_rsp[dst] = slc_xbar_rsp[slice];
+        if (rsp_grant[port][slice]) begin
+          xbar_ing_rsp[port] = slc_xbar_rsp[slice];
         end
       end
     end
   end
 
-  // Accept the winning slice of every destination
+  // Accept engine responses at once, and tracker responses that won
   always_comb begin
     for (int slice = 0; slice < NUM_SLICES; slice++) begin
-      for (int dst = 0; dst < NUM_SRC; dst++) begin
-        rsp_grant_by_slice[slice][dst] = rsp_grant[dst][slice];
+      xbar_slc_rsp_ready[slice] = rsp_to_engine[slice];
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        xbar_slc_rsp_ready[slice] |= rsp_grant[port][slice];
       end
-      xbar_slc_rsp_ready[slice] = |rsp_grant_by_slice[slice];
     end
   end
 

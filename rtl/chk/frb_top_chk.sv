@@ -2,9 +2,7 @@
 
 module frb_top_chk
   import frb_pkg::*;
-#(
-    parameter int NUM_PORTS = 2
-) (
+(
     input logic clk,
     input logic rst_n,
     input logic top_init_done_q,
