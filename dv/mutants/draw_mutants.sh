@@ -9,8 +9,10 @@ seed=${MUTANT_SEED:-20261220}
 per_class=${MUTANT_PER_CLASS:-15}
 add_class=${MUTANT_ADD_CLASS:-}
 add_count=${MUTANT_ADD:-0}
+add_files=${MUTANT_ADD_FILES:-.}
 
-# A later draw only adds rows: MUTANT_ADD rows of class MUTANT_ADD_CLASS
+# A later draw only adds rows: MUTANT_ADD rows of class MUTANT_ADD_CLASS, from the
+# files that match the pattern MUTANT_ADD_FILES (every file when it is not set)
 if [[ -e $table && $add_count -eq 0 ]]; then
   echo "draw_mutants: $table exists; set MUTANT_ADD and MUTANT_ADD_CLASS to add rows"
   exit 1
@@ -48,6 +50,7 @@ echo "draw_mutants: $(wc -l <"$work/control.tsv") control and $(wc -l <"$work/da
 if [[ $add_count -gt 0 ]]; then
   awk -F'\t' '$1 ~ /^[0-9]+$/ { print $3 "\t" $4 "\t" }' "$table" >"$work/taken.tsv"
   grep -v -F -f "$work/taken.tsv" "$work/$add_class.tsv" |
+    awk -F'\t' -v files="$add_files" '$1 ~ files' |
     shuf -n "$add_count" --random-source=<(yes "$seed-add-$(grep -c -E '^[0-9]+' "$table")") |
     sed "s/^/$add_class\t/" >"$work/drawn.tsv"
 else
@@ -62,6 +65,11 @@ test_for() {
     rtl/frb_axi_ingress.sv | rtl/frb_ing_*.sv | rtl/frb_order_tracker.sv) list=dv/unit/ports/tests.txt ;;
     rtl/frb_op_pool.sv | rtl/frb_tag_pipe*.sv | rtl/frb_victim_sel.sv | rtl/frb_mshr*.sv | rtl/frb_data_array.sv | rtl/frb_wbb.sv | rtl/frb_slice.sv) list=dv/slice/tests.txt ;;
     rtl/frb_regs.sv) list=dv/unit/regs/tests.txt ;;
+    rtl/frb_atomic_alu.sv) list=dv/unit/alu/tests.txt ;;
+    rtl/frb_atomic_unit.sv | rtl/frb_coal*.sv) list=dv/slice/tests.txt ;;
+    rtl/frb_sketch*.sv) list=dv/unit/sketch/tests.txt ;;
+    rtl/frb_stash*.sv) list=dv/unit/stash/tests.txt ;;
+    rtl/frb_maint*.sv) list=dv/unit/maint/tests.txt ;;
     *) list=dv/top/tests.txt ;;
   esac
   if [[ ! -f $list ]]; then
