@@ -40,7 +40,37 @@ module frb_data_array
     // Responses
     output logic da_slc_rsp_valid,
     input  logic slc_da_rsp_ready,
-    output rsp_t da_slc_rsp
+    output rsp_t da_slc_rsp,
+
+    // Coalescing buffer entry of the data stage
+    output logic [     CB_W-1:0] da_cb_d2_idx,
+    input  logic [   LINE_W-1:0] cb_da_d2_line,
+    input  logic                 cb_da_d2_dirty,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Upper set bits are unused in a slice with fewer sets
+    input  logic [SET_W_MAX-1:0] cb_da_d2_set,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic [    WAY_W-1:0] cb_da_d2_way,
+    output logic                 da_cb_d2_write,
+    output logic                 da_cb_d2_take,
+    output logic                 da_cb_d2_clean,
+    output logic [SET_W_MAX-1:0] da_cb_d2_set,
+    output logic [    WAY_W-1:0] da_cb_d2_way,
+    output logic [   LINE_W-1:0] da_cb_d2_line,
+
+    // Lane ALU
+    output logic                  da_cb_d2_alu_valid,
+    output op_kind_e              da_cb_d2_kind,
+    output logic     [ ARG_W-1:0] da_cb_d2_arg,
+    output part_mode_t            da_cb_d2_mode,
+    output logic     [LINE_W-1:0] da_cb_d2_base,
+    output logic     [DATA_W-1:0] da_cb_d2_operand,
+    input  logic     [LINE_W-1:0] cb_da_d2_result,
+
+    // Array reads, for the buffer checker
+    output logic                 da_cb_d1_read,
+    output logic [SET_W_MAX-1:0] da_cb_d1_set,
+    output logic [    WAY_W-1:0] da_cb_d1_way
 );
 
   localparam int SET_W = $clog2(SETS);
@@ -82,8 +112,9 @@ module frb_data_array
   // Data stage register
   logic                  op_valid_d2_q;
   /* verilator lint_off UNUSEDSIGNAL */
-  // Atomic and coalescing fields are carried for the atomic unit
+  // Only the offset of an atomic argument is read here
   dop_t                  op_d2_q;
+  amo_arg_t              amo_arg_d2;
   /* verilator lint_on UNUSEDSIGNAL */
   pair_t                 pair_d2;
   row_t                  row_d2;
@@ -93,6 +124,32 @@ module frb_data_array
   logic                  wbb_ok_d2;
   logic                  write_ok_d2;
 
+  // Coalescing buffer in the data stage
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Only the op field of a maintenance argument is read
+  maint_arg_t            maint_arg_d2;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                  maint_d2;
+  logic                  cb_copy_d2;
+  logic                  cb_evict_d2;
+  logic                  cb_drop_d2;
+  logic                  cb_update_d2;
+  logic                  cb_take_d2;
+  logic                  displace_d2;
+  logic                  array_write_d2;
+  pair_t                 write_pair_d2;
+  row_t                  write_row_d2;
+  logic  [   LINE_W-1:0] base_line_d2;
+  logic  [   LINE_W-1:0] merged_line_d2;
+  logic  [   LINE_W-1:0] result_line_d2;
+  logic  [   LINE_W-1:0] array_line_d2;
+  logic                  one_beat_d2;
+
+  // Read again a line whose macro was written while the data stage held it
+  logic                  reread_q;
+  logic                  fill_meets_d2;
+  logic                  reread_issue;
+
   // Fill beat
   pair_t                 fill_pair;
   row_t                  fill_row;
@@ -100,7 +157,6 @@ module frb_data_array
   // Macro buses
   logic  [   DATA_W-1:0] macro_rdata        [NUM_PAIRS] [HALVES];
   logic  [   DATA_W-1:0] line_half_d2       [   HALVES];
-  logic  [   DATA_W-1:0] new_half_d2        [   HALVES];
   logic  [   DATA_W-1:0] write_bus          [   HALVES];
 
   // Response queue
@@ -146,28 +202,60 @@ module frb_data_array
   assign fill_pair = {mshr_da_fill.way, mshr_da_fill.set[0]};
   assign fill_row  = mshr_da_fill.set[SET_W-1:1];
 
+  // Decode the coalescing buffer work of the data stage
+  assign maint_arg_d2 = maint_arg_t'(op_d2_q.arg);
+  assign amo_arg_d2 = amo_arg_t'(op_d2_q.arg);
+  assign maint_d2 = (op_d2_q.kind == OP_MAINT);
+  assign cb_copy_d2 = op_d2_q.cb_hit && maint_d2
+      && ((maint_arg_d2.op == MNT_CLEAN) || (maint_arg_d2.op == MNT_CLEAN_INVAL));
+  assign cb_evict_d2 = op_d2_q.cb_hit && op_d2_q.to_wbb && !cb_copy_d2;
+  assign cb_drop_d2 = cb_evict_d2 || (op_d2_q.cb_hit && maint_d2
+      && ((maint_arg_d2.op == MNT_INVAL) || (maint_arg_d2.op == MNT_CLEAN_INVAL)));
+  assign cb_update_d2 = op_d2_q.cb_hit && op_d2_q.wr_line && !cb_evict_d2 && !cb_copy_d2;
+  assign cb_take_d2 = op_d2_q.amo && !op_d2_q.cb_hit;
+  assign displace_d2 = cb_take_d2 && cb_da_d2_dirty;
+  assign array_write_d2 = (op_d2_q.wr_line && !cb_update_d2) || displace_d2;
+  assign one_beat_d2 = (op_d2_q.kind == OP_ATOMIC);
+
   // Decide whether the data stage completes
   always_comb begin
     rsp_room_d2 = 1'b1;
-    if (op_d2_q.rsp_data) begin
+    if (op_d2_q.rsp_data && !one_beat_d2) begin
       rsp_room_d2 = (rsp_count_q == '0);
-    end else if (op_d2_q.rsp_ack) begin
+    end else if (op_d2_q.rsp_data || op_d2_q.rsp_ack) begin
       rsp_room_d2 = (rsp_count_q < RSP_CNT_W'(RSP_DEPTH));
     end
   end
 
   assign wbb_ok_d2 = !op_d2_q.to_wbb || wbb_da_line_ready;
-  assign write_ok_d2 = !op_d2_q.wr_line || !mshr_da_fill_valid;
-  assign op_fire_d2 = op_valid_d2_q && rsp_room_d2 && wbb_ok_d2 && write_ok_d2;
-  assign write_d2 = op_fire_d2 && op_d2_q.wr_line;
+  assign write_ok_d2 = !array_write_d2 || !mshr_da_fill_valid;
+  assign op_fire_d2 = op_valid_d2_q && !reread_q && rsp_room_d2 && wbb_ok_d2 && write_ok_d2;
+  assign write_d2 = op_fire_d2 && array_write_d2;
+  assign write_pair_d2 = displace_d2 ? {cb_da_d2_way, cb_da_d2_set[0]} : pair_d2;
+  assign write_row_d2 = displace_d2 ? cb_da_d2_set[SET_W-1:1] : row_d2;
+
+  // A fill beat may write the pair whose read the data stage holds, and the
+  // macro does not keep its read data across a write, so read the row again
+  assign fill_meets_d2 = mshr_da_fill_valid && (fill_pair == pair_d2);
+  assign reread_issue = reread_q && !fill_meets_d2;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reread_q <= 1'b0;
+    end else if (reread_q) begin
+      reread_q <= fill_meets_d2;
+    end else begin
+      reread_q <= op_valid_d2_q && !op_fire_d2 && op_d2_q.rd_line && fill_meets_d2;
+    end
+  end
 
   // Check both candidates for a busy pair before choosing between them
   assign pair_in = {tp_da_op.way, tp_da_op.set[0]};
   assign pair_queue = {queue_op.way, queue_op.set[0]};
   assign fill_blocks_in = tp_da_op.rd_line && mshr_da_fill_valid && (fill_pair == pair_in);
   assign fill_blocks_queue = queue_op.rd_line && mshr_da_fill_valid && (fill_pair == pair_queue);
-  assign write_blocks_in = tp_da_op.rd_line && op_d2_q.wr_line && (pair_d2 == pair_in);
-  assign write_blocks_queue = queue_op.rd_line && op_d2_q.wr_line && (pair_d2 == pair_queue);
+  assign write_blocks_in = tp_da_op.rd_line && array_write_d2 && (write_pair_d2 == pair_in);
+  assign write_blocks_queue = queue_op.rd_line && array_write_d2 && (write_pair_d2 == pair_queue);
   assign fill_blocks_d1 = queue_valid ? fill_blocks_queue : fill_blocks_in;
   assign write_blocks_d1 = queue_valid ? write_blocks_queue : write_blocks_in;
 
@@ -175,8 +263,8 @@ module frb_data_array
   assign op_fire_d1 = op_valid_d1 && !fill_blocks_d1
       && (!op_valid_d2_q || (op_fire_d2 && !write_blocks_d1));
 
-  // Read the write data with the line
-  assign da_pool_wd_rd_en = op_fire_d1 && op_d1.use_wd;
+  // Read the write data, or the operand of an atomic, with the line
+  assign da_pool_wd_rd_en = op_fire_d1 && (op_d1.use_wd || (op_d1.amo && (op_d1.kind == OP_ATOMIC)));
   assign da_pool_wd_rd_idx = op_d1.pool_idx;
 
   // Advance the data stage
@@ -194,33 +282,58 @@ module frb_data_array
     end
   end
 
-  // Merge write data into the line
+  // Take the line from the buffer entry or the macros, and merge write data into it
   for (genvar half = 0; half < HALVES; half++) begin : g_merge
     logic [DATA_W-1:0] select_half;
     logic [DATA_W-1:0] wd_half;
     logic [HALF_STRB_W-1:0] strb_half;
 
-    assign select_half = macro_rdata[pair_d2][half];
-    assign line_half_d2[half] = op_d2_q.rd_line ? select_half : '0;
+    assign select_half = op_d2_q.cb_hit ? cb_da_d2_line[half*DATA_W+:DATA_W]
+        : macro_rdata[pair_d2][half];
+    assign line_half_d2[half] = (op_d2_q.rd_line || op_d2_q.cb_hit) ? select_half : '0;
+    assign base_line_d2[half*DATA_W+:DATA_W] = line_half_d2[half];
     assign wd_half = pool_da_wd_data[half*DATA_W+:DATA_W];
     assign strb_half = pool_da_wd_strb[half*HALF_STRB_W+:HALF_STRB_W];
 
     always_comb begin
-      new_half_d2[half] = select_half;
+      merged_line_d2[half*DATA_W+:DATA_W] = select_half;
       if (op_d2_q.wr_zero) begin
-        new_half_d2[half] = '0;
+        merged_line_d2[half*DATA_W+:DATA_W] = '0;
       end else if (op_d2_q.use_wd) begin
         for (int byte_idx = 0; byte_idx < HALF_STRB_W; byte_idx++) begin
           if (strb_half[byte_idx]) begin
-            new_half_d2[half][byte_idx*8+:8] = wd_half[byte_idx*8+:8];
+            merged_line_d2[half*DATA_W+byte_idx*8+:8] = wd_half[byte_idx*8+:8];
           end
         end
       end
     end
 
     // A fill and a data-stage write never share a cycle, so one bus per half
-    assign write_bus[half] = mshr_da_fill_valid ? mshr_da_fill.data : new_half_d2[half];
+    assign write_bus[half] = mshr_da_fill_valid ? mshr_da_fill.data
+        : array_line_d2[half*DATA_W+:DATA_W];
   end
+
+  // Apply the lane ALU to updates; a displaced entry goes back to its own set and way
+  assign result_line_d2 = op_d2_q.amo ? cb_da_d2_result : merged_line_d2;
+  assign array_line_d2  = displace_d2 ? cb_da_d2_line : merged_line_d2;
+
+  // Coalescing buffer entry of the data stage
+  assign da_cb_d2_idx       = op_d2_q.cb_idx;
+  assign da_cb_d2_write     = op_fire_d2 && (cb_update_d2 || cb_take_d2);
+  assign da_cb_d2_take      = op_fire_d2 && cb_take_d2;
+  assign da_cb_d2_clean     = op_fire_d2 && (cb_drop_d2 || cb_copy_d2);
+  assign da_cb_d2_set       = op_d2_q.set;
+  assign da_cb_d2_way       = op_d2_q.way;
+  assign da_cb_d2_line      = result_line_d2;
+  assign da_cb_d2_alu_valid = op_valid_d2_q && op_d2_q.amo;
+  assign da_cb_d2_kind      = op_d2_q.kind;
+  assign da_cb_d2_arg       = op_d2_q.arg;
+  assign da_cb_d2_mode      = op_d2_q.mode;
+  assign da_cb_d2_base      = base_line_d2;
+  assign da_cb_d2_operand   = pool_da_wd_data[amo_arg_d2.offset[LINE_OFF_W-1]*DATA_W+:DATA_W];
+  assign da_cb_d1_read      = op_fire_d1 && read_d1;
+  assign da_cb_d1_set       = op_d1.set;
+  assign da_cb_d1_way       = op_d1.way;
 
   // Macro pairs
   for (genvar pair = 0; pair < NUM_PAIRS; pair++) begin : g_pair
@@ -234,9 +347,12 @@ module frb_data_array
 
       assign fill_hit = mshr_da_fill_valid && (fill_pair == PAIR_W'(pair))
           && (mshr_da_fill.half == 1'(half));
+      logic reread_hit;
+
       assign read_hit = op_fire_d1 && read_d1 && (pair_d1 == PAIR_W'(pair));
-      assign write_hit = write_d2 && (pair_d2 == PAIR_W'(pair));
-      assign macro_ce = fill_hit || read_hit || write_hit;
+      assign reread_hit = reread_issue && (pair_d2 == PAIR_W'(pair));
+      assign write_hit = write_d2 && (write_pair_d2 == PAIR_W'(pair));
+      assign macro_ce = fill_hit || read_hit || reread_hit || write_hit;
       assign macro_we = fill_hit || write_hit;
 
       always_comb begin
@@ -244,6 +360,8 @@ module frb_data_array
         if (fill_hit) begin
           macro_addr = fill_row;
         end else if (write_hit) begin
+          macro_addr = write_row_d2;
+        end else if (reread_hit) begin
           macro_addr = row_d2;
         end
       end
@@ -263,7 +381,8 @@ module frb_data_array
   end
 
   // Send the line read to the write-back buffer
-  assign da_wbb_line_valid    = op_valid_d2_q && op_d2_q.to_wbb && rsp_room_d2 && write_ok_d2;
+  assign da_wbb_line_valid    = op_valid_d2_q && !reread_q && op_d2_q.to_wbb && rsp_room_d2
+      && write_ok_d2;
   assign da_wbb_line_id       = op_d2_q.wbb_id;
   assign da_wbb_line_data     = {line_half_d2[1], line_half_d2[0]};
 
@@ -281,8 +400,13 @@ module frb_data_array
     rsp_beat0_d2.wr_tag  = op_d2_q.wr_tag;
     rsp_beat0_d2.resp    = op_d2_q.resp;
     rsp_beat0_d2.is_data = op_d2_q.rsp_data;
-    rsp_beat0_d2.last    = !op_d2_q.rsp_data;
+    rsp_beat0_d2.last    = !op_d2_q.rsp_data || one_beat_d2;
     rsp_beat0_d2.data    = op_d2_q.rsp_data ? line_half_d2[0] : '0;
+    // An AtomicLoad answers with the old half that holds its operand
+    if (one_beat_d2) begin
+      rsp_beat0_d2.half = amo_arg_d2.offset[LINE_OFF_W-1];
+      rsp_beat0_d2.data = line_half_d2[amo_arg_d2.offset[LINE_OFF_W-1]];
+    end
     rsp_beat1_d2         = rsp_beat0_d2;
     rsp_beat1_d2.half    = 1'b1;
     rsp_beat1_d2.last    = 1'b1;
@@ -297,7 +421,7 @@ module frb_data_array
   assign da_slc_rsp       = rsp_queue_q[rsp_rd_ptr_q];
   assign rsp_pop          = (rsp_count_q != '0) && slc_da_rsp_ready;
   assign rsp_push0        = rsp_has_beat_d2;
-  assign rsp_push1        = op_fire_d2 && op_d2_q.rsp_data;
+  assign rsp_push1        = op_fire_d2 && op_d2_q.rsp_data && !one_beat_d2;
   assign rsp_push_count   = RSP_CNT_W'(rsp_push0) + RSP_CNT_W'(rsp_push1);
 
   // Track the response queue

@@ -121,13 +121,42 @@ module frb_slice
   logic                                  tp_mshr_t2_retire_valid;
   logic     [     MSHR_W-1:0]            tp_mshr_t2_retire_id;
 
-  // Coalescing buffer lookup, not present in this build
-  /* verilator lint_off UNUSEDSIGNAL */  // lookup is ignored until the buffer exists
-  logic                                  tp_cb_t1_valid;
-  logic     [       LA_W-1:0]            tp_cb_t1_la;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic                                  cb_tp_t1_hit;
-  logic     [       CB_W-1:0]            cb_tp_t1_idx;
+  // Coalescing buffer and tag pipeline
+  logic     [  SET_W_MAX-1:0]            tp_cb_t1_set;
+  logic     [ CB_ENTRIES-1:0]            cb_tp_t1_set_match;
+  logic     [ CB_ENTRIES-1:0]            cb_tp_valid;
+  logic     [ CB_ENTRIES-1:0][WAY_W-1:0] cb_tp_way;
+  logic     [       CB_W-1:0]            cb_tp_take_idx;
+  logic                                  tp_cb_t2_touch_valid;
+  logic     [       CB_W-1:0]            tp_cb_t2_touch_idx;
+  logic                                  tp_cb_t2_take_valid;
+  logic     [  SET_W_MAX-1:0]            tp_cb_t2_set;
+  logic     [      WAY_W-1:0]            tp_cb_t2_way;
+  logic                                  tp_cb_t2_free_valid;
+  logic     [       CB_W-1:0]            tp_cb_t2_free_idx;
+
+  // Coalescing buffer and data stage
+  logic     [       CB_W-1:0]            da_cb_d2_idx;
+  logic     [     LINE_W-1:0]            cb_da_d2_line;
+  logic                                  cb_da_d2_dirty;
+  logic     [  SET_W_MAX-1:0]            cb_da_d2_set;
+  logic     [      WAY_W-1:0]            cb_da_d2_way;
+  logic                                  da_cb_d2_write;
+  logic                                  da_cb_d2_take;
+  logic                                  da_cb_d2_clean;
+  logic     [  SET_W_MAX-1:0]            da_cb_d2_set;
+  logic     [      WAY_W-1:0]            da_cb_d2_way;
+  logic     [     LINE_W-1:0]            da_cb_d2_line;
+  logic                                  da_cb_d2_alu_valid;
+  op_kind_e                              da_cb_d2_kind;
+  logic     [      ARG_W-1:0]            da_cb_d2_arg;
+  part_mode_t                            da_cb_d2_mode;
+  logic     [     LINE_W-1:0]            da_cb_d2_base;
+  logic     [     DATA_W-1:0]            da_cb_d2_operand;
+  logic     [     LINE_W-1:0]            cb_da_d2_result;
+  logic                                  da_cb_d1_read;
+  logic     [  SET_W_MAX-1:0]            da_cb_d1_set;
+  logic     [      WAY_W-1:0]            da_cb_d1_way;
 
   // Events
   logic                                  tp_slc_evt_hit;
@@ -219,10 +248,18 @@ module frb_slice
       .tp_mshr_t2_park_idx    (tp_mshr_t2_park_idx),
       .tp_mshr_t2_retire_valid(tp_mshr_t2_retire_valid),
       .tp_mshr_t2_retire_id   (tp_mshr_t2_retire_id),
-      .tp_cb_t1_valid         (tp_cb_t1_valid),
-      .tp_cb_t1_la            (tp_cb_t1_la),
-      .cb_tp_t1_hit           (cb_tp_t1_hit),
-      .cb_tp_t1_idx           (cb_tp_t1_idx),
+      .tp_cb_t1_set           (tp_cb_t1_set),
+      .cb_tp_t1_set_match     (cb_tp_t1_set_match),
+      .cb_tp_valid            (cb_tp_valid),
+      .cb_tp_way              (cb_tp_way),
+      .cb_tp_take_idx         (cb_tp_take_idx),
+      .tp_cb_t2_touch_valid   (tp_cb_t2_touch_valid),
+      .tp_cb_t2_touch_idx     (tp_cb_t2_touch_idx),
+      .tp_cb_t2_take_valid    (tp_cb_t2_take_valid),
+      .tp_cb_t2_set           (tp_cb_t2_set),
+      .tp_cb_t2_way           (tp_cb_t2_way),
+      .tp_cb_t2_free_valid    (tp_cb_t2_free_valid),
+      .tp_cb_t2_free_idx      (tp_cb_t2_free_idx),
       .regs_slc_way_mask      (regs_slc_way_mask),
       .regs_slc_part_mode     (regs_slc_part_mode),
       .tp_slc_evt_hit         (tp_slc_evt_hit),
@@ -230,9 +267,43 @@ module frb_slice
       .tp_slc_evt_drop        (tp_slc_evt_drop)
   );
 
-  // Tie off the coalescing buffer
-  assign cb_tp_t1_hit = 1'b0;
-  assign cb_tp_t1_idx = '0;
+  frb_atomic_unit u_atomic_unit (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .tp_cb_t1_set        (tp_cb_t1_set),
+      .cb_tp_t1_set_match  (cb_tp_t1_set_match),
+      .cb_tp_valid         (cb_tp_valid),
+      .cb_tp_way           (cb_tp_way),
+      .cb_tp_take_idx      (cb_tp_take_idx),
+      .tp_cb_t2_touch_valid(tp_cb_t2_touch_valid),
+      .tp_cb_t2_touch_idx  (tp_cb_t2_touch_idx),
+      .tp_cb_t2_take_valid (tp_cb_t2_take_valid),
+      .tp_cb_t2_set        (tp_cb_t2_set),
+      .tp_cb_t2_way        (tp_cb_t2_way),
+      .tp_cb_t2_free_valid (tp_cb_t2_free_valid),
+      .tp_cb_t2_free_idx   (tp_cb_t2_free_idx),
+      .da_cb_d2_idx        (da_cb_d2_idx),
+      .cb_da_d2_line       (cb_da_d2_line),
+      .cb_da_d2_dirty      (cb_da_d2_dirty),
+      .cb_da_d2_set        (cb_da_d2_set),
+      .cb_da_d2_way        (cb_da_d2_way),
+      .da_cb_d2_write      (da_cb_d2_write),
+      .da_cb_d2_take       (da_cb_d2_take),
+      .da_cb_d2_clean      (da_cb_d2_clean),
+      .da_cb_d2_set        (da_cb_d2_set),
+      .da_cb_d2_way        (da_cb_d2_way),
+      .da_cb_d2_line       (da_cb_d2_line),
+      .da_cb_d2_alu_valid  (da_cb_d2_alu_valid),
+      .da_cb_d2_kind       (da_cb_d2_kind),
+      .da_cb_d2_arg        (da_cb_d2_arg),
+      .da_cb_d2_mode       (da_cb_d2_mode),
+      .da_cb_d2_base       (da_cb_d2_base),
+      .da_cb_d2_operand    (da_cb_d2_operand),
+      .cb_da_d2_result     (cb_da_d2_result),
+      .da_cb_d1_read       (da_cb_d1_read),
+      .da_cb_d1_set        (da_cb_d1_set),
+      .da_cb_d1_way        (da_cb_d1_way)
+  );
 
   frb_mshr #(
       .SETS(SETS)
@@ -300,7 +371,28 @@ module frb_slice
       .da_pool_done_idx    (da_pool_done_idx),
       .da_slc_rsp_valid    (slc_xbar_rsp_valid),
       .slc_da_rsp_ready    (xbar_slc_rsp_ready),
-      .da_slc_rsp          (slc_xbar_rsp)
+      .da_slc_rsp          (slc_xbar_rsp),
+      .da_cb_d2_idx        (da_cb_d2_idx),
+      .cb_da_d2_line       (cb_da_d2_line),
+      .cb_da_d2_dirty      (cb_da_d2_dirty),
+      .cb_da_d2_set        (cb_da_d2_set),
+      .cb_da_d2_way        (cb_da_d2_way),
+      .da_cb_d2_write      (da_cb_d2_write),
+      .da_cb_d2_take       (da_cb_d2_take),
+      .da_cb_d2_clean      (da_cb_d2_clean),
+      .da_cb_d2_set        (da_cb_d2_set),
+      .da_cb_d2_way        (da_cb_d2_way),
+      .da_cb_d2_line       (da_cb_d2_line),
+      .da_cb_d2_alu_valid  (da_cb_d2_alu_valid),
+      .da_cb_d2_kind       (da_cb_d2_kind),
+      .da_cb_d2_arg        (da_cb_d2_arg),
+      .da_cb_d2_mode       (da_cb_d2_mode),
+      .da_cb_d2_base       (da_cb_d2_base),
+      .da_cb_d2_operand    (da_cb_d2_operand),
+      .cb_da_d2_result     (cb_da_d2_result),
+      .da_cb_d1_read       (da_cb_d1_read),
+      .da_cb_d1_set        (da_cb_d1_set),
+      .da_cb_d1_way        (da_cb_d1_way)
   );
 
   frb_wbb u_wbb (

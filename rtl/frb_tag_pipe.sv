@@ -64,11 +64,19 @@ module frb_tag_pipe
     output logic              tp_mshr_t2_retire_valid,
     output logic [MSHR_W-1:0] tp_mshr_t2_retire_id,
 
-    // Coalescing buffer lookup in T1
-    output logic            tp_cb_t1_valid,
-    output logic [LA_W-1:0] tp_cb_t1_la,
-    input  logic            cb_tp_t1_hit,
-    input  logic [CB_W-1:0] cb_tp_t1_idx,
+    // Coalescing buffer match in T1 and entry changes in T2
+    output logic [ SET_W_MAX-1:0]            tp_cb_t1_set,
+    input  logic [CB_ENTRIES-1:0]            cb_tp_t1_set_match,
+    input  logic [CB_ENTRIES-1:0]            cb_tp_valid,
+    input  logic [CB_ENTRIES-1:0][WAY_W-1:0] cb_tp_way,
+    input  logic [      CB_W-1:0]            cb_tp_take_idx,
+    output logic                             tp_cb_t2_touch_valid,
+    output logic [      CB_W-1:0]            tp_cb_t2_touch_idx,
+    output logic                             tp_cb_t2_take_valid,
+    output logic [ SET_W_MAX-1:0]            tp_cb_t2_set,
+    output logic [     WAY_W-1:0]            tp_cb_t2_way,
+    output logic                             tp_cb_t2_free_valid,
+    output logic [      CB_W-1:0]            tp_cb_t2_free_idx,
 
     // Configuration
     input logic       [NUM_PARTS-1:0][NUM_WAYS-1:0] regs_slc_way_mask,
@@ -169,8 +177,7 @@ module frb_tag_pipe
   logic       [     PLRU_W-1:0] t2_plru_q;
   logic       [  NUM_MSHRS-1:0] t2_line_match_q;
   logic       [  NUM_MSHRS-1:0] t2_set_match_q;
-  logic                         t2_cb_hit_q;
-  logic       [       CB_W-1:0] t2_cb_idx_q;
+  logic       [ CB_ENTRIES-1:0] t2_cb_set_match_q;
 
   logic                         dop_valid_q;
   dop_t                         dop_q;
@@ -242,6 +249,15 @@ module frb_tag_pipe
   logic                         rsp_ack_kind;
   logic                         counted_kind;
   outcome_e                     outcome;
+
+  // Coalescing buffer in T2
+  logic       [   NUM_WAYS-1:0] cb_ways;
+  logic       [   NUM_WAYS-1:0][CB_W-1:0] cb_way_idx;
+  logic       [      WAY_W-1:0] op_way;
+  logic                         op_buffered;
+  logic                         victim_buffered;
+  logic                         maint_buffered;
+  logic                         is_update;
 
   logic                         t2_tag_we;
   logic       [      WAY_W-1:0] t2_wr_way;
@@ -394,8 +410,10 @@ module frb_tag_pipe
     end
   end
 
-  assign tp_cb_t1_valid = t1_valid_q;
-  assign tp_cb_t1_la    = t1_op_q.hdr.la;
+  always_comb begin
+    tp_cb_t1_set              = '0;
+    tp_cb_t1_set[SET_W-1:0]   = t1_set_idx;
+  end
 
   // T1 to T2
   always_ff @(posedge clk or negedge rst_n) begin
@@ -414,8 +432,7 @@ module frb_tag_pipe
       t2_plru_q       <= t1_plru;
       t2_line_match_q <= t1_line_match;
       t2_set_match_q  <= t1_set_match;
-      t2_cb_hit_q     <= cb_tp_t1_hit;
-      t2_cb_idx_q     <= cb_tp_t1_idx;
+      t2_cb_set_match_q <= cb_tp_t1_set_match;
     end
   end
 
@@ -430,7 +447,8 @@ module frb_tag_pipe
   assign needs_fill = (t2_kind == OP_READ) || (t2_kind == OP_ATOMIC) ||
       (t2_kind == OP_SKETCH) || ((t2_kind == OP_WRITE) && !t2_op_q.hdr.full);
   assign rsp_data_kind = (t2_kind == OP_READ) || ((t2_kind == OP_ATOMIC) && t2_amo.load);
-  assign rsp_ack_kind = (t2_kind != OP_READ);
+  assign rsp_ack_kind = !rsp_data_kind;
+  assign is_update = (t2_kind == OP_ATOMIC) || (t2_kind == OP_SKETCH);
   assign counted_kind = !is_maint && (t2_kind != OP_EPOCH) && !t2_op_q.replay;
 
   // Check pending information against the live MSHRs
@@ -462,6 +480,21 @@ module frb_tag_pipe
   end
 
   assign hit_any = (t2_hit_q != '0);
+
+  // Ways of the set held in the buffer, from the set match registered in T1
+  always_comb begin
+    cb_ways    = '0;
+    cb_way_idx = '0;
+    for (int e = 0; e < CB_ENTRIES; e++) begin
+      if (t2_cb_set_match_q[e] && cb_tp_valid[e]) begin
+        cb_ways[cb_tp_way[e]]    = 1'b1;
+        cb_way_idx[cb_tp_way[e]] = CB_W'(e);
+      end
+    end
+  end
+
+  assign op_way = t2_op_q.replay ? replay_way : hit_way;
+  assign op_buffered = cb_ways[op_way];
   assign allowed = t2_mask & ~pend_ways;
 
   frb_victim_sel u_victim_sel (
@@ -479,6 +512,8 @@ module frb_tag_pipe
   assign maint_acts    = t2_maint.by_way ?
       (way_valid[t2_maint.way] && (maint_entry.owner == t2_op_q.hdr.part)) : hit_any;
   assign maint_pending = t2_maint.by_way ? (maint_acts && pend_ways[t2_maint.way]) : pend_line;
+  assign victim_buffered = cb_ways[victim_way];
+  assign maint_buffered = cb_ways[maint_way];
 
   // Choose the outcome
   always_comb begin
@@ -540,6 +575,11 @@ module frb_tag_pipe
     tp_slc_evt_hit          = 1'b0;
     tp_slc_evt_miss         = 1'b0;
     tp_slc_evt_drop         = 1'b0;
+    tp_cb_t2_touch_valid    = 1'b0;
+    tp_cb_t2_touch_idx      = cb_way_idx[op_way];
+    tp_cb_t2_take_valid     = 1'b0;
+    tp_cb_t2_free_valid     = 1'b0;
+    tp_cb_t2_free_idx       = cb_way_idx[op_way];
 
     t2_dop                  = '0;
     t2_dop.kind             = t2_kind;
@@ -554,8 +594,7 @@ module frb_tag_pipe
     t2_dop.mshr_id          = mshr_tp_free_id;
     t2_dop.arg              = t2_op_q.hdr.arg;
     t2_dop.mode             = regs_slc_part_mode[t2_op_q.hdr.part];
-    t2_dop.cb_hit           = t2_cb_hit_q;
-    t2_dop.cb_idx           = t2_cb_idx_q;
+    t2_dop.cb_idx           = cb_way_idx[op_way];
 
     case (outcome)
       OUT_ACK: begin
@@ -581,7 +620,7 @@ module frb_tag_pipe
 
       OUT_HIT: begin
         t2_dop_valid   = 1'b1;
-        t2_dop.way     = t2_op_q.replay ? replay_way : hit_way;
+        t2_dop.way     = op_way;
         t2_wr_way      = t2_dop.way;
         t2_new_entry   = t2_set_q[t2_dop.way];
         t2_plru_we     = 1'b1;
@@ -603,9 +642,19 @@ module frb_tag_pipe
             t2_dop.rd_line  = 1'b1;
             t2_dop.wr_line  = 1'b1;
             t2_dop.rsp_data = rsp_data_kind;
-            t2_dop.rsp_ack  = 1'b1;
+            t2_dop.rsp_ack  = rsp_ack_kind;
           end
         endcase
+        // Serve a buffered line from its entry, and bring an updated one in
+        if (op_buffered) begin
+          t2_dop.cb_hit        = 1'b1;
+          t2_dop.rd_line       = 1'b0;
+          tp_cb_t2_touch_valid = 1'b1;
+        end else if (is_update) begin
+          t2_dop.cb_idx       = cb_tp_take_idx;
+          t2_dop.wr_line      = 1'b0;
+          tp_cb_t2_take_valid = 1'b1;
+        end
         // First write to a clean line
         if ((t2_kind != OP_READ) && (t2_new_entry.state == TAG_CLEAN)) begin
           t2_tag_we          = 1'b1;
@@ -617,12 +666,16 @@ module frb_tag_pipe
         t2_dop_valid   = 1'b1;
         t2_dop.rsp_ack = 1'b1;
         t2_dop.way     = maint_way;
+        t2_dop.cb_hit  = maint_buffered;
+        t2_dop.cb_idx  = cb_way_idx[maint_way];
         t2_wr_way      = maint_way;
         t2_new_entry   = maint_entry;
+        tp_cb_t2_free_idx = cb_way_idx[maint_way];
         case (t2_maint.op)
           MNT_CLEAN, MNT_CLEAN_INVAL: begin
             if (maint_entry.state == TAG_DIRTY) begin
-              t2_dop.rd_line     = 1'b1;
+              t2_dop.rd_line     = !maint_buffered;
+              t2_dop.wr_line     = maint_buffered && (t2_maint.op == MNT_CLEAN);
               t2_dop.to_wbb      = 1'b1;
               tp_wbb_alloc_valid = 1'b1;
               tp_wbb_alloc_la    = line_address(maint_entry.tag, t2_set_idx);
@@ -630,13 +683,15 @@ module frb_tag_pipe
               t2_new_entry.state = TAG_CLEAN;
             end
             if (t2_maint.op == MNT_CLEAN_INVAL) begin
-              t2_tag_we          = 1'b1;
-              t2_new_entry.state = TAG_INVALID;
+              t2_tag_we           = 1'b1;
+              t2_new_entry.state  = TAG_INVALID;
+              tp_cb_t2_free_valid = maint_buffered;
             end
           end
           MNT_INVAL: begin
-            t2_tag_we          = 1'b1;
-            t2_new_entry.state = TAG_INVALID;
+            t2_tag_we           = 1'b1;
+            t2_new_entry.state  = TAG_INVALID;
+            tp_cb_t2_free_valid = maint_buffered;
           end
           default: begin
             t2_dop.wr_line     = 1'b1;
@@ -655,6 +710,9 @@ module frb_tag_pipe
       OUT_ALLOC: begin
         t2_dop_valid       = 1'b1;
         t2_dop.way         = victim_way;
+        t2_dop.cb_idx      = cb_way_idx[victim_way];
+        tp_cb_t2_free_valid = victim_buffered;
+        tp_cb_t2_free_idx  = cb_way_idx[victim_way];
         t2_tag_we          = 1'b1;
         t2_wr_way          = victim_way;
         t2_new_entry.tag   = t2_tag;
@@ -663,8 +721,10 @@ module frb_tag_pipe
         t2_plru_we         = 1'b1;
         t2_new_plru        = plru_touch(t2_plru_q, victim_way);
         tp_slc_evt_miss    = counted_kind;
+        // A dirty buffered victim is read from its entry, a clean one is only dropped
         if (victim_entry.state == TAG_DIRTY) begin
-          t2_dop.rd_line     = 1'b1;
+          t2_dop.rd_line     = !victim_buffered;
+          t2_dop.cb_hit      = victim_buffered;
           t2_dop.to_wbb      = 1'b1;
           tp_wbb_alloc_valid = 1'b1;
           tp_wbb_alloc_la    = line_address(victim_entry.tag, t2_set_idx);
@@ -700,6 +760,9 @@ module frb_tag_pipe
       tp_slc_evt_hit         = 1'b0;
       tp_slc_evt_miss        = 1'b0;
       tp_slc_evt_drop        = 1'b0;
+      tp_cb_t2_touch_valid   = 1'b0;
+      tp_cb_t2_take_valid    = 1'b0;
+      tp_cb_t2_free_valid    = 1'b0;
     end
     tp_mshr_t2_retire_valid = t2_fire && t2_op_q.replay;
   end
@@ -714,6 +777,8 @@ module frb_tag_pipe
   assign tp_mshr_t2_alloc_way = victim_way;
   assign tp_mshr_t2_park_idx  = t2_op_q.idx;
   assign tp_mshr_t2_retire_id = t2_op_q.mshr;
+  assign tp_cb_t2_set         = t2_dop.set;
+  assign tp_cb_t2_way         = op_way;
 
   // T2 result to the op pool
   assign tp_pool_t2_valid     = t2_fire;

@@ -45,16 +45,19 @@ module frb_data_array_chk
       tp_da_op
   ));
 
-  // Answer with data or an ack, not both, until the atomic unit is in
+  // Answer with data or an ack, not both
   assert_op_one_answer :
   assert property (@(posedge clk) disable iff (!rst_n) op_fire |-> !(tp_da_op.rsp_data && tp_da_op.rsp_ack));
-  assert_op_no_atomic :
-  assert property (@(posedge clk) disable iff (!rst_n) op_fire |-> !tp_da_op.amo && !tp_da_op.cb_hit);
 
-  // A write that does not read the line first must write all of it
+  // A buffered op never reads the macros
+  assert_buffered_no_read :
+  assert property (@(posedge clk) disable iff (!rst_n) op_fire && tp_da_op.cb_hit |-> !tp_da_op.rd_line);
+
+  // A write that reads neither the macros nor the buffer must write all of it
   assert_blind_write_full :
   assert property (@(posedge clk) disable iff (!rst_n)
-    op_valid_d2 && op_d2.wr_line && op_d2.use_wd && !op_d2.rd_line |-> pool_da_wd_strb == '1);
+    op_valid_d2 && op_d2.wr_line && op_d2.use_wd && !op_d2.rd_line && !op_d2.cb_hit
+      |-> pool_da_wd_strb == '1);
 
   // A fill never meets an op on its own line, nor a data-stage write
   assert_fill_no_op_line :
