@@ -11,10 +11,12 @@ module fakeram7_2048x39 (
 
   logic [38:0] mem[2048];
 
-  // Write, or read and hold until the next read
+  // Write, or read and hold until the next access. The macro does not keep
+  // its read data across a write, so the output shows the written word then.
   always_ff @(posedge clk) begin
     if (ce_in && we_in) begin
       mem[addr_in] <= wd_in;
+      rd_out       <= wd_in;
     end
     if (ce_in && !we_in) begin
       rd_out <= mem[addr_in];
