@@ -30,6 +30,8 @@ module frb_mshr
     input logic [POOL_W-1:0] tp_mshr_t2_park_idx,
     input logic              tp_mshr_t2_retire_valid,
     input logic [MSHR_W-1:0] tp_mshr_t2_retire_id,
+    input logic              tp_mshr_t2_retire_stash,
+    output logic [NUM_MSHRS-1:0] mshr_tp_failed,
 
     // Replays to the op pool
     output logic              mshr_pool_replay_valid,
@@ -221,6 +223,7 @@ module frb_mshr
   assign mshr_pool_replay_idx = replay_idx_q;
   assign mshr_pool_replay_mshr = replay_mshr_q;
   assign mshr_pool_replay_fill_err = replay_err_q;
+  assign mshr_tp_failed = failed_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -324,6 +327,11 @@ module frb_mshr
         end
         if (park_hit[m] != pop_hit[m]) begin
           unsent_q[m] <= park_hit[m] ? unsent_q[m] + 1'b1 : unsent_q[m] - 1'b1;
+        end
+
+        // A parked STASH writes the whole line, so the rest of the list replays as hits
+        if (retire_hit[m] && tp_mshr_t2_retire_stash) begin
+          failed_q[m] <= 1'b0;
         end
 
         // Free after the last replay

@@ -120,6 +120,8 @@ module frb_slice
   logic     [     POOL_W-1:0]            tp_mshr_t2_park_idx;
   logic                                  tp_mshr_t2_retire_valid;
   logic     [     MSHR_W-1:0]            tp_mshr_t2_retire_id;
+  logic                                  tp_mshr_t2_retire_stash;
+  logic     [  NUM_MSHRS-1:0]            mshr_tp_failed;
 
   // Coalescing buffer and tag pipeline
   logic     [  SET_W_MAX-1:0]            tp_cb_t1_set;
@@ -248,6 +250,8 @@ module frb_slice
       .tp_mshr_t2_park_idx    (tp_mshr_t2_park_idx),
       .tp_mshr_t2_retire_valid(tp_mshr_t2_retire_valid),
       .tp_mshr_t2_retire_id   (tp_mshr_t2_retire_id),
+      .tp_mshr_t2_retire_stash(tp_mshr_t2_retire_stash),
+      .mshr_tp_failed         (mshr_tp_failed),
       .tp_cb_t1_set           (tp_cb_t1_set),
       .cb_tp_t1_set_match     (cb_tp_t1_set_match),
       .cb_tp_valid            (cb_tp_valid),
@@ -327,6 +331,8 @@ module frb_slice
       .tp_mshr_t2_park_idx      (tp_mshr_t2_park_idx),
       .tp_mshr_t2_retire_valid  (tp_mshr_t2_retire_valid),
       .tp_mshr_t2_retire_id     (tp_mshr_t2_retire_id),
+      .tp_mshr_t2_retire_stash  (tp_mshr_t2_retire_stash),
+      .mshr_tp_failed           (mshr_tp_failed),
       .mshr_pool_replay_valid   (mshr_pool_replay_valid),
       .pool_mshr_replay_ready   (pool_mshr_replay_ready),
       .mshr_pool_replay_idx     (mshr_pool_replay_idx),

@@ -63,6 +63,8 @@ module frb_tag_pipe
     output logic [POOL_W-1:0] tp_mshr_t2_park_idx,
     output logic              tp_mshr_t2_retire_valid,
     output logic [MSHR_W-1:0] tp_mshr_t2_retire_id,
+    output logic              tp_mshr_t2_retire_stash,
+    input  logic [NUM_MSHRS-1:0] mshr_tp_failed,
 
     // Coalescing buffer match in T1 and entry changes in T2
     output logic [ SET_W_MAX-1:0]            tp_cb_t1_set,
@@ -521,7 +523,10 @@ module frb_tag_pipe
     if (t2_kind == OP_EPOCH) begin
       outcome = OUT_ACK;
     end else if (t2_op_q.replay) begin
-      outcome = t2_op_q.fill_err ? OUT_REPLAY_ERR : OUT_HIT;
+      // A STASH parked on a failed fill still writes its line, and clears the
+      // failure for the ops behind it, which may have left the MSHR already
+      outcome = (t2_op_q.fill_err && mshr_tp_failed[t2_op_q.mshr] && (t2_kind != OP_STASH)) ?
+          OUT_REPLAY_ERR : OUT_HIT;
     end else if (is_maint) begin
       if (maint_pending) begin
         outcome = OUT_CANCEL_MSHR;
@@ -777,6 +782,7 @@ module frb_tag_pipe
   assign tp_mshr_t2_alloc_way = victim_way;
   assign tp_mshr_t2_park_idx  = t2_op_q.idx;
   assign tp_mshr_t2_retire_id = t2_op_q.mshr;
+  assign tp_mshr_t2_retire_stash = (t2_kind == OP_STASH) && t2_op_q.fill_err;
   assign tp_cb_t2_set         = t2_dop.set;
   assign tp_cb_t2_way         = op_way;
 

@@ -79,6 +79,7 @@ package frb_tb_slice_pkg;
     logic [RD_TAG_W-1:0] rd_tag;
     logic [WR_TAG_W-1:0] wr_tag;
     logic full;
+    logic [ARG_W-1:0] arg;
     line_t data;
     line_strb_t strb;
     longint first_time = -1;
@@ -93,22 +94,40 @@ package frb_tb_slice_pkg;
 
     function req_flit_t flit(input int half);
       req_flit_t value;
+      int h;
+      h = half;
+      if (kind == OP_ATOMIC || kind == OP_SKETCH) h = int'(offset()) / (LINE_BYTES / HALVES);
       value.hdr.kind = kind;
       value.hdr.la = la;
       value.hdr.part = part;
       value.hdr.rd_tag = rd_tag;
       value.hdr.wr_tag = wr_tag;
       value.hdr.full = full;
-      value.hdr.arg = '0;
-      value.half = half[0];
-      value.last = (kind != OP_WRITE) || (half == 1);
-      value.data = data[half*DATA_W+:DATA_W];
-      value.strb = strb[half*STRB_W+:STRB_W];
+      value.hdr.arg = arg;
+      value.half = h[0];
+      value.last = (flits() == 1) || (half == 1);
+      value.data = (kind == OP_SKETCH) ? '0 : data[h*DATA_W+:DATA_W];
+      value.strb = (kind == OP_SKETCH) ? '0 : strb[h*STRB_W+:STRB_W];
       return value;
     endfunction
 
     function int flits();
-      return (kind == OP_WRITE) ? 2 : 1;
+      return (kind == OP_WRITE || kind == OP_STASH) ? 2 : 1;
+    endfunction
+
+    function logic [LINE_OFF_W-1:0] offset();
+      amo_arg_t amo;
+      sketch_arg_t sketch;
+      amo = amo_arg_t'(arg);
+      sketch = sketch_arg_t'(arg);
+      return (kind == OP_SKETCH) ? sketch.offset : amo.offset;
+    endfunction
+
+    // An AtomicLoad takes a read tag for its data beat and a write tag
+    function bit wants_data();
+      amo_arg_t amo;
+      amo = amo_arg_t'(arg);
+      return kind == OP_READ || (kind == OP_ATOMIC && amo.load);
     endfunction
 
     function string describe();
@@ -697,6 +716,221 @@ package frb_tb_slice_pkg;
     endfunction
   endclass
 
+  // Lane arithmetic written from the specification: one lane of w bits
+  function automatic longint lane_limit_max(input int w, input bit is_signed);
+    return is_signed ? ((64'sd1 <<< (w - 1)) - 1) : ((64'sd1 <<< w) - 1);
+  endfunction
+
+  function automatic longint lane_limit_min(input int w, input bit is_signed);
+    return is_signed ? -(64'sd1 <<< (w - 1)) : 64'sd0;
+  endfunction
+
+  function automatic longint lane_value(input longint raw, input int w, input bit is_signed);
+    longint v;
+    v = raw & ((64'sd1 <<< w) - 1);
+    if (is_signed && v[w-1]) v = v - (64'sd1 <<< w);
+    return v;
+  endfunction
+
+  // New value of a lane: o and a are the raw lane bits, d a sketch increment
+  function automatic longint ref_lane(input op_kind_e kind, input amo_op_e amo, input add_mode_e mode,
+                                      input int w, input longint o_raw, input longint a_raw,
+                                      input longint d);
+    bit sat_signed;
+    longint o;
+    longint a;
+    longint sum;
+    longint hi;
+    longint lo;
+    longint mask;
+    mask = (64'sd1 <<< w) - 1;
+    sat_signed = (mode == ADD_SSAT);
+    if (kind == OP_ATOMIC && amo == AMO_SMAX) begin
+      return (lane_value(o_raw, w, 1) >= lane_value(a_raw, w, 1)) ? o_raw : a_raw;
+    end
+    if (kind == OP_ATOMIC && amo == AMO_UMAX) begin
+      return (lane_value(o_raw, w, 0) >= lane_value(a_raw, w, 0)) ? o_raw : a_raw;
+    end
+    o = lane_value(o_raw, w, sat_signed);
+    a = (kind == OP_SKETCH) ? d : lane_value(a_raw, w, sat_signed);
+    sum = o + a;
+    if (mode == ADD_WRAP) return sum & mask;
+    hi = lane_limit_max(w, sat_signed);
+    lo = lane_limit_min(w, sat_signed);
+    if (o == hi || (sat_signed && o == lo)) return o_raw;
+    if (sum > hi) sum = hi;
+    if (sum < lo) sum = lo;
+    return sum & mask;
+  endfunction
+
+  // Line after an ATOMIC or SKETCH op
+  function automatic line_t ref_update(input line_t old, input frb_tb_op op, input part_mode_t pmode);
+    amo_arg_t amo;
+    sketch_arg_t sk;
+    part_mode_t mode;
+    int lane_bytes;
+    int first;
+    int count;
+    line_t result;
+    longint o_raw;
+    longint a_raw;
+    amo = amo_arg_t'(op.arg);
+    sk = sketch_arg_t'(op.arg);
+    mode = (op.kind == OP_SKETCH) ? sk.mode : pmode;
+    lane_bytes = 1 << int'(mode.lane_w);
+    first = int'(op.offset());
+    count = (op.kind == OP_SKETCH) ? lane_bytes : (1 << int'(amo.size));
+    result = old;
+    for (int b = first; b < first + count; b += lane_bytes) begin
+      o_raw = 0;
+      a_raw = 0;
+      for (int k = 0; k < lane_bytes; k++) begin
+        o_raw |= longint'(old[(b+k)*8+:8]) << (8 * k);
+        a_raw |= longint'(op.data[(b+k)*8+:8]) << (8 * k);
+      end
+      o_raw = ref_lane(op.kind, amo.op, mode.add_mode, 8 * lane_bytes, o_raw, a_raw,
+                       longint'(sk.incr));
+      for (int k = 0; k < lane_bytes; k++) result[(b+k)*8+:8] = 8'(o_raw >> (8 * k));
+    end
+    return result;
+  endfunction
+
+  // Exact reference for lines that one source updates with ATOMIC, SKETCH,
+  // READ, WRITE, STASH and ZERO. Ops of one source on one line are answered
+  // in their order, so the reference applies them as the answers come.
+  // CLEAN and CLEAN_INVALIDATE from any source leave the value alone.
+  class frb_tb_exact;
+    line_t value[la_t];
+    int open[la_t];
+    bit poisoned[la_t];
+    longint fill_err_time[la_t][$];
+    frb_tb_mem mem;
+    int errors;
+    int reads_checked;
+    int updates_checked;
+    int sketch_drops;
+    int amo_errors;
+    part_mode_t part_mode[NUM_PARTS];
+    longint mask_empty_last[NUM_PARTS];
+
+    function new(input frb_tb_mem memory);
+      mem = memory;
+      foreach (mask_empty_last[p]) mask_empty_last[p] = -1;
+    endfunction
+
+    function void report(input string msg);
+      errors++;
+      $error("exact reference: %s", msg);
+    endfunction
+
+    function void add(input la_t la);
+      if (value.exists(la)) return;
+      value[la] = mem.peek(la);
+      open[la] = 0;
+      poisoned[la] = 0;
+    endfunction
+
+    function bit owns(input la_t la);
+      return value.exists(la);
+    endfunction
+
+    function void op_in(input frb_tb_op op);
+      open[op.la]++;
+    endfunction
+
+    function bit fill_wanted(input la_t la);
+      return owns(la) && open[la] > 0;
+    endfunction
+
+    function void fill_error(input la_t la, input longint now);
+      fill_err_time[la].push_back(now);
+    endfunction
+
+    function bit error_allowed(input frb_tb_op op, input longint now);
+      if (mask_empty_last[op.part] >= op.first_time) return 1;
+      if (fill_err_time.exists(op.la)) begin
+        for (int i = 0; i < fill_err_time[op.la].size(); i++) begin
+          if (fill_err_time[op.la][i] >= op.first_time && fill_err_time[op.la][i] <= now) return 1;
+        end
+      end
+      return 0;
+    endfunction
+
+    function void op_done(input frb_tb_op op, input longint now);
+      line_t old;
+      line_t expect_line;
+      maint_arg_t mnt;
+      int h;
+      open[op.la]--;
+      old = value[op.la];
+      if (op.resp != RESP_OKAY) begin
+        if (op.resp != RESP_SLVERR) report($sformatf("%s answered %s", op.describe(), op.resp.name()));
+        else if (!error_allowed(op, now)) begin
+          report($sformatf("%s answered SLVERR with no failed fill and a non-empty mask",
+                           op.describe()));
+        end
+        if (op.kind == OP_SKETCH) sketch_drops++;
+        if (op.kind == OP_ATOMIC) amo_errors++;
+        return;
+      end
+      case (op.kind)
+        OP_READ: begin
+          reads_checked++;
+          if (!poisoned[op.la] && op.rdata !== old) begin
+            report($sformatf("%s returned %h, expected %h", op.describe(), op.rdata, old));
+          end
+        end
+        OP_WRITE, OP_STASH: begin
+          for (int b = 0; b < LINE_BYTES; b++) if (op.strb[b]) value[op.la][b*8+:8] = op.data[b*8+:8];
+        end
+        OP_MAINT: begin
+          mnt = maint_arg_t'(op.arg);
+          if (mnt.op == MNT_ZERO) value[op.la] = '0;
+          if (mnt.op == MNT_INVAL) report("INVALIDATE on a line of the exact reference");
+        end
+        OP_ATOMIC, OP_SKETCH: begin
+          value[op.la] = ref_update(old, op, part_mode[op.part]);
+          updates_checked++;
+          if (op.wants_data()) begin
+            h = int'(op.offset()) / (LINE_BYTES / HALVES);
+            expect_line = old;
+            if (!poisoned[op.la] && op.rdata[h*DATA_W+:DATA_W] !== expect_line[h*DATA_W+:DATA_W]) begin
+              report($sformatf("%s returned old half %h, expected %h", op.describe(),
+                               op.rdata[h*DATA_W+:DATA_W], expect_line[h*DATA_W+:DATA_W]));
+            end
+          end
+        end
+        default: ;
+      endcase
+    endfunction
+
+    function void poison(input la_t la);
+      poisoned[la] = 1;
+    endfunction
+
+    // After a reset the cache is empty, so every line is what memory holds
+    function void reset();
+      foreach (value[la]) begin
+        value[la] = mem.peek(la);
+        open[la] = 0;
+      end
+    endfunction
+
+    function int check_memory();
+      int bad;
+      bad = 0;
+      foreach (value[la]) begin
+        if (poisoned[la]) continue;
+        if (open[la] != 0) report($sformatf("line %h still has %0d open ops", la, open[la]));
+        if (mem.peek(la) !== value[la]) begin
+          report($sformatf("memory line %h is %h, expected %h", la, mem.peek(la), value[la]));
+          bad++;
+        end
+      end
+      return bad;
+    endfunction
+  endclass
+
   // Tags of the open ops of every source
   class frb_tb_book;
     frb_tb_op rd_out[NUM_SRC][1<<RD_TAG_W];
@@ -714,8 +948,10 @@ package frb_tb_slice_pkg;
       op.la = la;
       op.part = PART_W'(part);
       op.data = data;
+      op.arg = '0;
       op.strb = (kind == OP_WRITE) ? strb : '0;
-      op.full = (kind == OP_WRITE) && (&strb);
+      if (kind == OP_STASH) op.strb = '1;
+      op.full = (kind == OP_STASH) || ((kind == OP_WRITE) && (&strb));
       queued_ops++;
       return op;
     endfunction
@@ -724,7 +960,18 @@ package frb_tb_slice_pkg;
     function bit assign_tag(input frb_tb_op op);
       int tag;
       tag = -1;
-      if (op.kind == OP_READ) begin
+      if (op.kind == OP_ATOMIC && op.wants_data()) begin
+        int wtag;
+        wtag = -1;
+        for (int t = 0; t < (1 << RD_TAG_W); t++) if (tag < 0 && rd_out[op.src][t] == null) tag = t;
+        for (int t = 0; t < (1 << WR_TAG_W); t++)
+          if (wtag < 0 && wr_out[op.src][t] == null) wtag = t;
+        if (tag < 0 || wtag < 0) return 0;
+        op.rd_tag = RD_TAG_W'(tag);
+        op.wr_tag = WR_TAG_W'(wtag);
+        rd_out[op.src][tag] = op;
+        wr_out[op.src][wtag] = op;
+      end else if (op.kind == OP_READ) begin
         for (int t = 0; t < (1 << RD_TAG_W); t++) if (tag < 0 && rd_out[op.src][t] == null) tag = t;
         if (tag < 0) return 0;
         op.rd_tag = RD_TAG_W'(tag);
@@ -746,8 +993,8 @@ package frb_tb_slice_pkg;
     endfunction
 
     function void release_op(input frb_tb_op op);
-      if (op.kind == OP_READ) rd_out[op.src][op.rd_tag] = null;
-      else wr_out[op.src][op.wr_tag] = null;
+      if (op.wants_data()) rd_out[op.src][op.rd_tag] = null;
+      if (op.kind != OP_READ) wr_out[op.src][op.wr_tag] = null;
       queued_ops--;
     endfunction
 

@@ -86,6 +86,7 @@ module tb_slice
   // Testbench state
   frb_tb_mem mem;
   frb_tb_ref model;
+  frb_tb_exact exact;
   frb_tb_op src_q[NUM_SRC][$];
   frb_tb_op cur_op[NUM_SRC];
   int cur_flit[NUM_SRC];
@@ -198,6 +199,63 @@ module tb_slice
     end
   endtask
 
+  // Atomic, sketch, stash and maintenance ops
+  task automatic amo(input int src, input la_t la, input int part, input amo_op_e amo_op,
+                     input int size, input int offset, input bit load, input longint operand,
+                     output frb_tb_op op);
+    amo_arg_t arg;
+    line_t data;
+    line_strb_t strb;
+    data = random_line();
+    strb = '0;
+    for (int k = 0; k < (1 << size); k++) begin
+      data[(offset+k)*8+:8] = 8'(operand >> (8 * k));
+      strb[offset+k] = 1'b1;
+    end
+    op = book.make_op(src, OP_ATOMIC, la, part, data, '0);
+    op.strb = strb;
+    arg = '0;
+    arg.op = amo_op;
+    arg.size = 2'(size);
+    arg.load = load;
+    arg.offset = LINE_OFF_W'(offset);
+    op.arg = ARG_W'(arg);
+    src_q[src].push_back(op);
+  endtask
+
+  task automatic sketch(input int src, input la_t la, input int part, input part_mode_t mode,
+                        input int offset, input int incr, output frb_tb_op op);
+    sketch_arg_t arg;
+    op = book.make_op(src, OP_SKETCH, la, part, '0, '0);
+    arg = '0;
+    arg.mode = mode;
+    arg.offset = LINE_OFF_W'(offset);
+    arg.incr = 17'(incr);
+    op.arg = ARG_W'(arg);
+    src_q[src].push_back(op);
+  endtask
+
+  task automatic stash(input int src, input la_t la, input int part, input line_t data,
+                       output frb_tb_op op);
+    issue(src, OP_STASH, la, part, data, '1, op);
+  endtask
+
+  task automatic maint(input int src, input la_t la, input int part, input maint_op_e mop,
+                       output frb_tb_op op);
+    maint_arg_t arg;
+    op = book.make_op(src, OP_MAINT, la, part, '0, '0);
+    arg = '0;
+    arg.op = mop;
+    op.arg = ARG_W'(arg);
+    src_q[src].push_back(op);
+  endtask
+
+  task automatic set_mode(input int part, input part_mode_t mode);
+    regs_slc_part_mode[part] <= mode;
+    exact.part_mode[part] = mode;
+    repeat (3) @(posedge clk);
+  endtask
+
   task automatic set_mask(input int part, input logic [NUM_WAYS-1:0] mask);
     regs_slc_way_mask[part] <= mask;
     repeat (3) @(posedge clk);
@@ -283,8 +341,8 @@ module tb_slice
                mif_slc_r.resp.name());
     end
     if (slc_mif_ar_valid && mif_slc_ar_ready) begin
-      if (!model.fill_wanted(slc_mif_ar.la)) begin
-        fail($sformatf("fill of line %h with no open READ or partial WRITE", slc_mif_ar.la));
+      if (!model.fill_wanted(slc_mif_ar.la) && !exact.fill_wanted(slc_mif_ar.la)) begin
+        fail($sformatf("fill of line %h with no open op that needs it", slc_mif_ar.la));
       end
       mem.ar_accept(slc_mif_ar, cycle);
       last_progress = cycle;
@@ -317,6 +375,7 @@ module tb_slice
     // Empty masks, for the error check
     for (int p = 0; p < NUM_PARTS; p++) begin
       if (regs_slc_way_mask[p] == '0) model.mask_empty_last[p] = cycle;
+      if (regs_slc_way_mask[p] == '0) exact.mask_empty_last[p] = cycle;
     end
 
     // Watchdog
@@ -342,7 +401,8 @@ module tb_slice
     end
     if (cur_flit[s] == op.flits() - 1) begin
       op.in_time = cycle;
-      model.op_in(op);
+      if (exact.owns(op.la)) exact.op_in(op);
+      else model.op_in(op);
       cur_op[s] = null;
     end else begin
       cur_flit[s]++;
@@ -373,7 +433,17 @@ module tb_slice
            ));
     end
     if (rsp.resp != RESP_OKAY) rsp_errors++;
-    if (rsp.is_data) begin
+    if (rsp.is_data && op.kind == OP_ATOMIC) begin
+      // An AtomicLoad answers with one beat, the old half that holds its operand
+      if (!op.wants_data()) fail($sformatf("%s answered with data", op.describe()));
+      if (rsp.half != op.offset() >> (LINE_OFF_W - 1) || !rsp.last) begin
+        fail($sformatf("%s data beat has half %0d last %0d", op.describe(), rsp.half, rsp.last));
+      end
+      op.rsp_time = cycle;
+      op.resp = rsp.resp;
+      op.rdata[rsp.half*DATA_W+:DATA_W] = rsp.data;
+      complete(op);
+    end else if (rsp.is_data) begin
       if (op.kind != OP_READ) fail($sformatf("%s answered with data", op.describe()));
       if (rsp.half != op.beats[0] || rsp.last != (op.beats == HALVES - 1)) begin
         fail($sformatf(
@@ -392,7 +462,7 @@ module tb_slice
       op.beats++;
       if (op.beats == HALVES) complete(op);
     end else begin
-      if (op.kind != OP_WRITE) fail($sformatf("%s answered with an ack", op.describe()));
+      if (op.wants_data()) fail($sformatf("%s answered with an ack", op.describe()));
       op.rsp_time = cycle;
       op.resp = rsp.resp;
       complete(op);
@@ -404,8 +474,9 @@ module tb_slice
     open_ops--;
     book.release_op(op);
     ops_done++;
-    ops_since_reset++;
-    model.op_done(op, cycle);
+    if (op.kind != OP_MAINT) ops_since_reset++;
+    if (exact.owns(op.la)) exact.op_done(op, cycle);
+    else model.op_done(op, cycle);
   endfunction
 
   function automatic void drive();
@@ -452,7 +523,10 @@ module tb_slice
       mif_slc_r_valid <= 1'b1;
       mif_slc_r <= beat;
       last_progress = cycle;
-      if (rd_pick.beat == HALVES && rd_pick.err != 0) model.fill_error(rd_pick.la, cycle);
+      if (rd_pick.beat == HALVES && rd_pick.err != 0) begin
+        if (exact.owns(rd_pick.la)) exact.fill_error(rd_pick.la, cycle);
+        else model.fill_error(rd_pick.la, cycle);
+      end
     end else begin
       mif_slc_r_valid <= 1'b0;
       mif_slc_r <= fill_beat_t'(junk_flit());
@@ -461,7 +535,8 @@ module tb_slice
       mif_slc_b_valid <= 1'b1;
       mif_slc_b <= b;
       last_progress = cycle;
-      if (wb_pick.err) model.poison(wb_pick.la);
+      if (wb_pick.err && exact.owns(wb_pick.la)) exact.poison(wb_pick.la);
+      else if (wb_pick.err) model.poison(wb_pick.la);
     end else begin
       mif_slc_b_valid <= 1'b0;
       mif_slc_b <= wb_rsp_t'($urandom);
@@ -507,6 +582,7 @@ module tb_slice
     book.clear();
     mem.reset();
     model.reset();
+    exact.reset();
     mem.n_ar = 0;
     mem.n_aw = 0;
     mem.n_fill_err = 0;
@@ -632,6 +708,7 @@ module tb_slice
     for (int p = 0; p < NUM_PARTS; p++) regs_slc_way_mask[p] <= ALL_WAYS;
     repeat (4) @(posedge clk);
     foreach (model.lines[la]) sets[set_of(la)] = 1;
+    foreach (exact.value[la]) sets[set_of(la)] = 1;
     $display("tb_slice @%0d: flushing %0d sets", cycle, sets.size());
     foreach (sets[s]) count[s] = 0;
     busy = 1;
@@ -662,6 +739,7 @@ module tb_slice
     if (slc_mnt_wbb_busy != '0)
       fail($sformatf("write-back entries %b busy when idle", slc_mnt_wbb_busy));
     void'(model.check_memory());
+    void'(exact.check_memory());
   endtask
 
   task automatic finish();
@@ -678,13 +756,16 @@ module tb_slice
       fail($sformatf("%0d fill error events for %0d failed fills", evt_fill_err, mem.n_fill_err));
     end
     if (evt_miss < mem.n_ar) fail($sformatf("%0d miss events for %0d fills", evt_miss, mem.n_ar));
-    if (evt_drop != 0) fail($sformatf("%0d drop events with no sketch update sent", evt_drop));
+    if (evt_drop != exact.sketch_drops) begin
+      fail($sformatf("%0d drop events for %0d sketch updates answered SLVERR", evt_drop,
+                     exact.sketch_drops));
+    end
     if (evt_hit + evt_miss != ops_since_reset) begin
       fail($sformatf("%0d hit and %0d miss events for %0d ops", evt_hit, evt_miss, ops_since_reset
            ));
     end
 
-    errors += mem.errors + model.errors;
+    errors += mem.errors + model.errors + exact.errors;
     $display("tb_slice @%0d: %0d ops answered, %0d reads checked, %0d fills, %0d write-backs",
              cycle, ops_done, model.reads_checked, mem.n_ar, mem.n_aw);
     $display("tb_slice: most ops open %0d, most fills in flight %0d, most write-backs %0d",
@@ -693,13 +774,16 @@ module tb_slice
              model.bytes_ambiguous);
     $display("tb_slice: %0d error responses, %0d failed fills, %0d failed write-backs", rsp_errors,
              mem.n_fill_err, mem.n_wb_err);
-    if (model.reads_checked == 0) fail("no read was checked");
+    $display("tb_slice: %0d exact reads and %0d updates checked, %0d sketch drops, %0d atomic errors",
+             exact.reads_checked, exact.updates_checked, exact.sketch_drops, exact.amo_errors);
+    if (model.reads_checked + exact.reads_checked == 0) fail("no read was checked");
     if (errors != 0) $fatal(1, "tb_slice: FAIL with %0d errors", errors);
     $display("TEST PASSED");
     $finish;
   endtask
 
   `include "tb_slice_tests.svh"
+  `include "tb_slice_amo_tests.svh"
 
   // Test selection
   initial begin
@@ -712,6 +796,7 @@ module tb_slice
 
     mem = new();
     model = new(mem);
+    exact = new(mem);
     book = new();
     errors = 0;
     cycle = 0;
@@ -725,6 +810,7 @@ module tb_slice
     for (int p = 0; p < NUM_PARTS; p++) begin
       regs_slc_way_mask[p]  = ALL_WAYS;
       regs_slc_part_mode[p] = part_mode_t'($urandom);
+      exact.part_mode[p] = regs_slc_part_mode[p];
     end
 
     if (!$value$plusargs("test=%s", test)) test = "random";
@@ -789,6 +875,14 @@ module tb_slice
       "pm_p2": test_pm_p2();
       "pm_p5": test_pm_p5();
       "pm_p12": test_pm_p12();
+      "amo_lanes": test_amo_lanes();
+      "sketch_lanes": test_sketch_lanes();
+      "amo_examples": test_amo_examples();
+      "cb_displace": test_cb_displace();
+      "cb_victim": test_cb_victim();
+      "cb_fill_err": test_cb_fill_err();
+      "cb_hot_line": test_cb_hot_line();
+      "cb_random": run_cb_random(n_ops, n_sets, err_pct);
       "random": begin
         regs_slc_way_mask[1] <= 16'h00ff;
         regs_slc_way_mask[2] <= 16'hff00;
