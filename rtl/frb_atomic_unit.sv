@@ -13,6 +13,7 @@ module frb_atomic_unit
     // Entry state for T2
     output logic [CB_ENTRIES-1:0]            cb_tp_valid,
     output logic [CB_ENTRIES-1:0][WAY_W-1:0] cb_tp_way,
+    output logic [CB_ENTRIES-1:0][SET_W_MAX-1:0] cb_tp_set,
     output logic [      CB_W-1:0]            cb_tp_take_idx,
 
     // Entry changes from T2
@@ -108,6 +109,7 @@ module frb_atomic_unit
 
   assign cb_tp_valid = valid_q;
   assign cb_tp_way   = way_q;
+  assign cb_tp_set   = set_q;
 
   // Take the lowest free entry, otherwise the least recently used
   always_comb begin

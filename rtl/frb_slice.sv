@@ -128,6 +128,7 @@ module frb_slice
   logic     [ CB_ENTRIES-1:0]            cb_tp_t1_set_match;
   logic     [ CB_ENTRIES-1:0]            cb_tp_valid;
   logic     [ CB_ENTRIES-1:0][WAY_W-1:0] cb_tp_way;
+  logic     [ CB_ENTRIES-1:0][SET_W_MAX-1:0] cb_tp_set;
   logic     [       CB_W-1:0]            cb_tp_take_idx;
   logic                                  tp_cb_t2_touch_valid;
   logic     [       CB_W-1:0]            tp_cb_t2_touch_idx;
@@ -256,6 +257,7 @@ module frb_slice
       .cb_tp_t1_set_match     (cb_tp_t1_set_match),
       .cb_tp_valid            (cb_tp_valid),
       .cb_tp_way              (cb_tp_way),
+      .cb_tp_set              (cb_tp_set),
       .cb_tp_take_idx         (cb_tp_take_idx),
       .tp_cb_t2_touch_valid   (tp_cb_t2_touch_valid),
       .tp_cb_t2_touch_idx     (tp_cb_t2_touch_idx),
@@ -278,6 +280,7 @@ module frb_slice
       .cb_tp_t1_set_match  (cb_tp_t1_set_match),
       .cb_tp_valid         (cb_tp_valid),
       .cb_tp_way           (cb_tp_way),
+      .cb_tp_set           (cb_tp_set),
       .cb_tp_take_idx      (cb_tp_take_idx),
       .tp_cb_t2_touch_valid(tp_cb_t2_touch_valid),
       .tp_cb_t2_touch_idx  (tp_cb_t2_touch_idx),

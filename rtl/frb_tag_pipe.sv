@@ -71,6 +71,10 @@ module frb_tag_pipe
     input  logic [CB_ENTRIES-1:0]            cb_tp_t1_set_match,
     input  logic [CB_ENTRIES-1:0]            cb_tp_valid,
     input  logic [CB_ENTRIES-1:0][WAY_W-1:0] cb_tp_way,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Entry sets are read only by the bound checker
+    input  logic [CB_ENTRIES-1:0][SET_W_MAX-1:0] cb_tp_set,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic [      CB_W-1:0]            cb_tp_take_idx,
     output logic                             tp_cb_t2_touch_valid,
     output logic [      CB_W-1:0]            tp_cb_t2_touch_idx,

@@ -41,7 +41,14 @@ module frb_tag_pipe_chk
     input logic                        wbb_tp_has_free,
     input logic                        t2_op_replay,
     input logic                        t2_op_fill_err,
-    input logic [           WAY_W-1:0] replay_way
+    input logic [           WAY_W-1:0] replay_way,
+    input logic [      CB_ENTRIES-1:0] t2_cb_set_match_q,
+    input logic [      CB_ENTRIES-1:0] cb_tp_valid,
+    input logic [CB_ENTRIES-1:0][WAY_W-1:0] cb_tp_way,
+    input logic [CB_ENTRIES-1:0][SET_W_MAX-1:0] cb_tp_set,
+    input logic [           SET_W-1:0] t2_set_idx,
+    input logic [NUM_WAYS*ENTRY_W-1:0] t2_set_q,
+    input logic                        t2_valid_q
 );
 
   localparam logic [STATE_W-1:0] STATE_INVALID = '0;
@@ -64,6 +71,39 @@ module frb_tag_pipe_chk
       end
     end
   end
+
+  logic [NUM_WAYS-1:0][ENTRY_W-1:0] t2_entries;
+  logic                             cb_stale;
+  logic                             cb_not_resident;
+
+  assign t2_entries = t2_set_q;
+
+  // Compare the registered buffer match with the live entries, and check that
+  // every buffered way of the set in T2 holds a valid line
+  always_comb begin
+    logic [SET_W_MAX-1:0] t2_set_ext;
+    t2_set_ext            = '0;
+    t2_set_ext[SET_W-1:0] = t2_set_idx;
+    cb_stale              = 1'b0;
+    cb_not_resident       = 1'b0;
+    for (int e = 0; e < CB_ENTRIES; e++) begin
+      if (cb_tp_valid[e] && (t2_cb_set_match_q[e] != (cb_tp_set[e] == t2_set_ext))) begin
+        cb_stale = 1'b1;
+      end
+      if (cb_tp_valid[e] && t2_cb_set_match_q[e]
+          && (t2_entries[cb_tp_way[e]][PART_W+:STATE_W] == STATE_INVALID)) begin
+        cb_not_resident = 1'b1;
+      end
+    end
+  end
+
+  a_cb_not_stale :
+  assert property (@(posedge clk) disable iff (!rst_n) t2_valid_q |-> !cb_stale)
+  else $error("T2 decides on a stale coalescing-buffer match");
+
+  a_cb_resident :
+  assert property (@(posedge clk) disable iff (!rst_n) t2_valid_q |-> !cb_not_resident)
+  else $error("a buffered line is not resident in its set and way");
 
   a_no_line_in_two_ways :
   assert property (@(posedge clk) disable iff (!rst_n) t2_tag_we |-> !duplicate)
@@ -151,5 +191,12 @@ bind frb_tag_pipe frb_tag_pipe_chk #(
     .wbb_tp_has_free        (wbb_tp_has_free),
     .t2_op_replay           (t2_op_q.replay),
     .t2_op_fill_err         (t2_op_q.fill_err),
-    .replay_way             (replay_way)
+    .replay_way             (replay_way),
+    .t2_cb_set_match_q      (t2_cb_set_match_q),
+    .cb_tp_valid            (cb_tp_valid),
+    .cb_tp_way              (cb_tp_way),
+    .cb_tp_set              (cb_tp_set),
+    .t2_set_idx             (t2_set_idx),
+    .t2_set_q               (t2_set_q),
+    .t2_valid_q             (t2_valid_q)
 );

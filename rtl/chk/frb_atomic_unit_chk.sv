@@ -1,0 +1,98 @@
+// Coalescing buffer checker
+
+// Reset is sampled by the assertions as well as by the flops
+/* verilator lint_off SYNCASYNCNET */
+
+module frb_atomic_unit_chk
+  import frb_pkg::*;
+(
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Only the fields under check are read
+    input logic                                  clk,
+    input logic                                  rst_n,
+    input logic [CB_ENTRIES-1:0]                 valid_q,
+    input logic [CB_ENTRIES-1:0][ SET_W_MAX-1:0] set_q,
+    input logic [CB_ENTRIES-1:0][     WAY_W-1:0] way_q,
+    input logic [CB_ENTRIES-1:0]                 data_dirty_q,
+    input logic [CB_ENTRIES-1:0][ SET_W_MAX-1:0] data_set_q,
+    input logic [CB_ENTRIES-1:0][     WAY_W-1:0] data_way_q,
+    input logic                                  tp_cb_t2_take_valid,
+    input logic                                  tp_cb_t2_free_valid,
+    input logic                                  tp_cb_t2_touch_valid,
+    input logic [      CB_W-1:0]                 take_idx,
+    input logic [      CB_W-1:0]                 tp_cb_t2_free_idx,
+    input logic [      CB_W-1:0]                 tp_cb_t2_touch_idx,
+    input logic                                  da_cb_d2_write,
+    input logic                                  da_cb_d2_clean,
+    input logic                                  da_cb_d1_read,
+    input logic [ SET_W_MAX-1:0]                 da_cb_d1_set,
+    input logic [     WAY_W-1:0]                 da_cb_d1_way
+    /* verilator lint_on UNUSEDSIGNAL */
+);
+
+  logic duplicate;
+  logic stale_read;
+
+  // Find one line in two entries, and an array read of a line that a dirty entry holds
+  always_comb begin
+    duplicate  = 1'b0;
+    stale_read = 1'b0;
+    for (int e = 0; e < CB_ENTRIES; e++) begin
+      for (int f = e + 1; f < CB_ENTRIES; f++) begin
+        if (valid_q[e] && valid_q[f] && (set_q[e] == set_q[f]) && (way_q[e] == way_q[f])) begin
+          duplicate = 1'b1;
+        end
+      end
+      if (da_cb_d1_read && data_dirty_q[e] && (data_set_q[e] == da_cb_d1_set)
+          && (data_way_q[e] == da_cb_d1_way)) begin
+        stale_read = 1'b1;
+      end
+    end
+  end
+
+  // No line in two buffer entries
+  assert_no_duplicate :
+  assert property (@(posedge clk) disable iff (!rst_n) !duplicate);
+
+  // A displaced line is back in the array before any op reads it there
+  assert_no_stale_read :
+  assert property (@(posedge clk) disable iff (!rst_n) !stale_read);
+
+  // T2 takes a free or least recently used entry, and changes one entry a cycle
+  assert_take_not_touched :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    tp_cb_t2_take_valid |-> !tp_cb_t2_free_valid && !tp_cb_t2_touch_valid);
+  assert_free_valid :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    tp_cb_t2_free_valid |-> valid_q[tp_cb_t2_free_idx]);
+  assert_touch_valid :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    tp_cb_t2_touch_valid |-> valid_q[tp_cb_t2_touch_idx]);
+
+  // One ALU result or clean a cycle, into one entry
+  assert_one_data_update :
+  assert property (@(posedge clk) disable iff (!rst_n) !(da_cb_d2_write && da_cb_d2_clean));
+
+endmodule
+
+bind frb_atomic_unit frb_atomic_unit_chk u_frb_atomic_unit_chk (
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .valid_q             (valid_q),
+    .set_q               (set_q),
+    .way_q               (way_q),
+    .data_dirty_q        (data_dirty_q),
+    .data_set_q          (data_set_q),
+    .data_way_q          (data_way_q),
+    .tp_cb_t2_take_valid (tp_cb_t2_take_valid),
+    .tp_cb_t2_free_valid (tp_cb_t2_free_valid),
+    .tp_cb_t2_touch_valid(tp_cb_t2_touch_valid),
+    .take_idx            (take_idx),
+    .tp_cb_t2_free_idx   (tp_cb_t2_free_idx),
+    .tp_cb_t2_touch_idx  (tp_cb_t2_touch_idx),
+    .da_cb_d2_write      (da_cb_d2_write),
+    .da_cb_d2_clean      (da_cb_d2_clean),
+    .da_cb_d1_read       (da_cb_d1_read),
+    .da_cb_d1_set        (da_cb_d1_set),
+    .da_cb_d1_way        (da_cb_d1_way)
+);
