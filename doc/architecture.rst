@@ -312,6 +312,43 @@ source of the slice's responses and the only place where a pool entry is
 freed. A victim-only dop, whose op is parked, produces no response and frees
 no entry.
 
+An op in the second cycle may wait for the response queue, the write-back
+buffer or a fill beat. The macros do not keep their read data across a write,
+and the simulation models drop it on every write. When a fill beat writes the
+pair whose read a waiting op holds, the data stage reads the row again in the
+first cycle that no fill beat uses the pair, and completes one cycle later.
+This costs one flop and no data register.
+
+An op on a buffered line takes the line from its coalescing-buffer entry
+instead of the macros. The line source of the second cycle is therefore the
+entry, the macro pair or zero, and its write goes to the entry or the pair:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 33 33
+
+   * - Op
+     - Line from
+     - Written to
+   * - READ, WRITE, STASH, ZERO on a buffered line
+     - Entry
+     - Entry
+   * - ATOMIC or SKETCH on a buffered line
+     - Entry
+     - Entry, through the ALU
+   * - ATOMIC or SKETCH that takes an entry
+     - Macros
+     - Entry, through the ALU; the displaced line to its own pair
+   * - CLEAN of a dirty buffered line
+     - Entry
+     - Write-back buffer and its own pair
+   * - CLEAN_INVALIDATE of a buffered line, or eviction of a dirty one
+     - Entry
+     - Write-back buffer; the entry is dropped
+   * - Any other op
+     - Macros
+     - Macros
+
 Coalescing buffer and atomic unit
 ---------------------------------
 
@@ -343,8 +380,38 @@ signed. The ALU adds it to the lane value extended to full precision and
 saturates only the sum, or takes the sum modulo the lane size in wrap mode. It
 never clamps the increment first. In a saturating mode a lane that holds a
 sticky limit keeps it under every add, as *Fribourg-LLC interface* specifies
-in section Atomic and sketch arithmetic. The unit takes one op a cycle,
-including back-to-back ops on one word, through a result bypass.
+in section Atomic and sketch arithmetic.
+
+The ALU sits in the second cycle of the data stage and writes its result into
+the entry's flops at the end of that cycle, so the next op on the same word
+reads the result straight from the entry. The unit thus takes one op a cycle,
+including back-to-back ops on one word. An AXI atomic takes its lane width and
+add mode from the partition's ``PART_MODEp`` at T2, and a sketch update from
+its argument. The operand is read from the pool's write-data RAM, from the
+bank of the half that holds it. An AtomicLoad answers with one beat, the old
+256-bit half that holds its operand.
+
+Each entry keeps its state twice. The tag side (valid, set, way and a 3-bit
+recency rank) is written by T2, where the buffer's contents are decided in op
+order. The data side (the line, its set and way, and a dirty bit that means
+the macros hold an older copy) is written by the data stage. T1 compares its
+registered set with the tag-side sets, with the entry that T2 changes in the
+same cycle taken from T2, and registers the match. T2 combines the match with
+the way found by the tag compare, so nothing is added after the compare in
+T1. A free entry is taken before the least recently used one.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Buffer state
+     - Flops a slice, counted from the RTL
+   * - Line data, 8 x 512
+     - 4,096
+   * - Tag side, 8 x (valid, 9-bit set, way, rank)
+     - 136
+   * - Data side, 8 x (set, way, dirty)
+     - 112
 
 MSHRs
 -----

@@ -41,9 +41,12 @@ Every named test is run by ``make test``.
      - The displacing op writes Y back in its own data stage, before any
        younger op gets there, in the same cycle as its read of P unless both
        use one macro pair. The T2-to-T1 bypass carries the buffer change.
-     - ``dv/slice``: buffer full, update to a new line followed at once by a
-       READ, an ATOMIC and a CLEAN_INVALIDATE of the displaced line; random
-       atomics over more lines than the buffer holds. Not yet covered.
+     - ``slice_cb_displace``: buffer full, update to a new line followed at
+       once by a READ, an ATOMIC and a CLEAN_INVALIDATE of the displaced
+       line, with the new line in the displaced line's macro pair and in
+       another. ``slice_cb_random_*``: random atomics over more lines than
+       the buffer holds. The buffer checker asserts that no op reads a line
+       from the macros while a dirty entry holds it.
    * - 2
      - A CLEAN puts version 1 of line X in write-back entry 0. A core writes
        version 2 and a miss evicts X into entry 1. Memory finishes entry 1
@@ -192,9 +195,11 @@ Every named test is run by ``make test``.
      - The increment is added in full to the lane value extended to full
        precision, and only the sum is saturated, or taken modulo the lane
        size in wrap mode.
-     - ``dv/top``: the arithmetic examples of *Fribourg-LLC interface*,
-       section Atomic and sketch arithmetic, in every lane mode. Not yet
-       covered.
+     - ``slice_amo_examples`` checks the examples of *Fribourg-LLC
+       interface*, section Atomic and sketch arithmetic, with their values
+       written out, and ``slice_sketch_lanes`` every lane mode against the
+       testbench's reference. The ``dv/top`` test waits for the sketch
+       engine and is not yet covered.
    * - B
      - A maintenance command waited only for the write-backs it caused. An
        eviction just ahead of a walker leaves the only copy of a dirty line
@@ -262,8 +267,9 @@ Every named test is run by ``make test``.
      - When T2 chooses a buffered way as a victim, the entry is dropped,
        after a write-back through the data stage if it is dirty, and the
        T2-to-T1 bypass carries the change. Lands with the coalescing buffer.
-     - ``dv/slice``: buffered line, CLEAN, then a conflicting miss, a STASH
-       and a FULL WRITE into its way. Not yet covered.
+     - ``slice_cb_victim``: buffered line, CLEAN, then a conflicting miss;
+       buffered dirty line evicted by a FULL WRITE, a STASH and a ZERO into
+       its way, each followed by a read of the line.
    * - R3
      - Two count-sketch flows of opposite sign, 40,000 bytes each, share a
        counter in a 16-bit signed saturating lane. The counter goes to 32,767
@@ -276,8 +282,10 @@ Every named test is run by ``make test``.
        value and cannot be sticky, so ARM refuses a count-sketch slot on an
        unsigned saturating partition, whose negative increments would clamp
        at zero.
-     - ``dv/top``: directed sketch updates and atomic adds with mixed-sign
-       increments in every lane mode. Not yet covered.
+     - ``slice_sketch_lanes`` and ``slice_amo_lanes``: mixed-sign sketch
+       increments and atomic adds in every lane mode, and
+       ``slice_amo_examples`` for the sticky limits. The ``dv/top`` test
+       waits for the sketch engine and is not yet covered.
    * - R4
      - While a fully dirty bank retires, each freed write-back entry lets one
        CLEAN_INVALIDATE through, the walker's next op is cancelled and the op
