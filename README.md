@@ -4,9 +4,10 @@ Fribourg-LLC is a 2 MiB, four-slice, 16-way shared last-level cache for a
 network telemetry processor, written in SystemVerilog for ASAP7 at 400 MHz.
 The specification covers in-cache sketch counters, AXI5 atomic add and max,
 eight way partitions and a header stash. This build has the main path: the
-four slices, both AXI5 ports, the memory port, partitions and the registers
-that go with them. The atomic unit, coalescing buffer, sketch and stash
-engines and maintenance are not built yet (see Known issues).
+four slices with their coalescing buffers and atomic units, both AXI5 ports,
+the memory port, partitions and the registers that go with them. The sketch
+and stash engines and maintenance are not built yet, and the ingress units
+do not yet send atomics to the slices (see Known issues).
 
 ```
  s0_axi ─► ingress 0 ─ tracker 0 ─┐              ┌─ slice 0 ─┐
@@ -16,7 +17,7 @@ engines and maintenance are not built yet (see Known issues).
  apb ────► registers ─ (maint.) ──┘              └─ slice 3 ─┘
 
  slice: op pool ─► tag pipeline (T0-T2) ─► data stage ─► responses
-        MSHRs, write-back buffer; (coalescing buffer, atomic unit)
+        MSHRs, write-back buffer, coalescing buffer, atomic unit
 ```
 
 Units in parentheses are specified but not built.
@@ -83,7 +84,7 @@ stream are not measured, because those engines are not built.
 
 ## Known issues
 
-- AXI atomics (AWATOP not zero) complete with SLVERR and change nothing, because the atomic unit and coalescing buffer are not built. `top_atomic` fails for this reason.
+- AXI atomics (AWATOP not zero) complete with SLVERR and change nothing, because the ingress units do not yet send them to the slices. The slices perform atomics and sketch updates, which the slice testbench tests (`slice_amo_*`, `slice_sketch_lanes`, `slice_cb_*`). `top_atomic` fails for this reason.
 - The sketch and stash engines are not built, so `dig_tready` and `stash_tready` stay low and their registers answer as unmapped addresses. `top_streams` fails for this reason.
 - Maintenance (clean, invalidate, zero) is not built, and its registers answer as unmapped addresses.
 - The sketch and stash throughput targets and their combined target are not measured, because those engines are not built.
@@ -91,8 +92,8 @@ stream are not measured, because those engines are not built.
 - Place and route, the equivalence check of the routed netlist, gate-level simulation and formal proofs have not been run, and their make targets do not exist yet.
 - Timing is known only from the synthesis layout estimate (+11.3 ps, worst path in a slice's tag pipeline), which meets the clock with little margin. Before wide nets are buffered, synthesis reports -479 ps (in a slice's op pool issue logic and in the order tracker's response path); these paths have not been shortened further.
 - A hand count of the complete design (coalescing buffer included) gives about 12,300 flops a slice, over the limit of 12,000. It has not been confirmed by synthesis.
-- Design-review findings that need units not built yet have no test: rows 1, 3, 6, 8, 11, 12, A, B, D, E, R1 to R4 and R6 of `doc/design_review.rst`, and the maintenance parts of rows 2, 5 and 10.
-- The data array assumes that a macro's read data stays valid while a fill writes another row of the same macro pair. The simulation models behave so, but the macros' Liberty files do not state it.
+- Design-review findings that need units not built yet have no test: rows 3, 6, 8, 11, 12, B, D, E, R1, R4 and R6 of `doc/design_review.rst`, the top-level parts of rows A and R3, and the maintenance parts of rows 2, 5 and 10.
+- The lane ALU sits in the second data-stage cycle after the macro read and the buffer entry select. Its timing at 400 MHz has not been checked by synthesis.
 - While a fill beat is written, every data-stage write in the slice waits a cycle, because there is one write bus per line half.
 - The op pool grants a first flit beside another op's second flit only when the first flit's source is already waiting, so two sources that stream writes into one slice reach about 1.33 flits a cycle rather than two. The stash-beside-sketch budget (review row R1) counts on the pair.
 - Coverage figures come from Verilator, which counts a combinational block as covered whenever it evaluates, also on cycles with no op in its stage, and puts no points on continuous assignments.
