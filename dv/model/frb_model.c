@@ -459,6 +459,8 @@ uint64_t frb_model_amo_alu(uint64_t old, uint64_t operand, int bytes, int op,
         if (sum > top) sum = top;
         if (sum < -top - 1) sum = -top - 1;
         value = (uint64_t)sum & lane_mask;
+        /* A lane at either limit keeps it */
+        if (sa == top || sa == -top - 1) value = a;
       } else {
         value = (a + b) & lane_mask;
       }
