@@ -6,9 +6,9 @@ The block is verified at three levels. The top-level testbench drives
 ``frb_top`` through both AXI5 ports, the memory port, the APB port and the two
 stream ports. The slice testbench drives one slice through its crossbar,
 memory-interface and register connections. Unit testbenches cover the ingress
-with the order tracker, the op pool and the register block. Every test is
-self-checking and is listed with its seed in a ``tests.txt`` next to its
-testbench, and ``make test`` runs all of them.
+with the order tracker, the op pool, the register block and the atomic lane
+ALU. Every test is self-checking and is listed with its seed in a
+``tests.txt`` next to its testbench, and ``make test`` runs all of them.
 
 How the testbenches work
 ========================
@@ -87,15 +87,46 @@ comes back intact. ``tb_regs`` drives the register block through APB with
 random event pulses and checks reset values, strobes, refusals, counters and
 the interrupt.
 
+``tb_alu`` drives the atomic lane ALU alone and compares every result word
+with a C reference called over DPI. For AXI atomics the reference is the
+model's own lane arithmetic (``frb_model_amo_alu``), and for sketch updates
+the testbench's C file (``dv/unit/alu/alu_ref.c``) follows the table of
+*Fribourg-LLC interface*, section Atomic and sketch arithmetic. Lane values
+and operands are drawn mostly at the lane limits and next to them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Test
+     - Cases
+   * - ``alu_examples``
+     - The examples of the specification section, checked against the
+       values printed there as well as against the reference
+   * - ``alu_lanes``
+     - Every lane width, add mode and op, every size from the lane width to
+       8 bytes at every aligned offset, 200 draws each (45,000 cases)
+   * - ``alu_sketch``
+     - Sketch updates in every lane of every width and mode with increments
+       at the lane limits, the example values and +/-65,535
+   * - ``alu_sticky``
+     - Lanes at a sticky limit under ADDs and sketch updates of both signs,
+       and a saturated 16-bit lane beside a lane that keeps counting
+   * - ``alu_random``
+     - 60,000 ops with every field drawn on the test's seed
+
 Bound checkers
 --------------
 
-The ten checkers in ``rtl/chk`` hold 129 assertions and are bound in every
-testbench that contains their unit. They cover, among others, one MSHR per
+The ten checkers of the clocked units in ``rtl/chk`` hold 129 assertions and
+are bound in every testbench that contains their unit. They cover, among others, one MSHR per
 line, one way per line, victims inside the allowed ways, no fill read while
 the write-back buffer holds the line, no op taken during the reset walk, no
 cancelled replay, stable requests at the memory port and quiet outputs during
-reset and the walk.
+reset and the walk. The atomic lane ALU is combinational, so its checker
+uses six deferred immediate assertions: bytes outside the op unchanged, sticky
+lanes kept, saturating adds moving only toward the addend's sign, and max
+results that equal one input and lower nothing.
 
 Start state, watchdogs and verdict
 ----------------------------------

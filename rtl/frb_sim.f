@@ -7,6 +7,7 @@ rtl/sim/fakeram7_64x256.sv
 rtl/sim/fakeregfile_128x64.sv
 rtl/sim/fakeregfile_32x46.sv
 rtl/sim/fakeregfile_64x64.sv
+rtl/chk/frb_atomic_alu_chk.sv
 rtl/chk/frb_axi_ingress_chk.sv
 rtl/chk/frb_data_array_chk.sv
 rtl/chk/frb_mem_if_chk.sv
