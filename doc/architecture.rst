@@ -170,25 +170,36 @@ entry and the source's FIFO has room. An op holds its pool entry from its
 first flit until the data stage finishes it, so an op parked on an MSHR does
 not hold up later ops of its source.
 
-Write and stash data go into two 1R1W RAMs of 32 rows of 288 bits, one for
-each line half, with the pool index as the row. A row holds 256 data bits and
-32 strobes. The data stage reads both banks in one cycle and so gets the whole
-line and its 64 strobes at once.
+Write and stash data go into two 1R1W RAMs of 32 rows of 288 bits, with the
+pool index as the row. A row holds 256 data bits and 32 strobes. Bank 0 takes
+every first flit and bank 1 every second flit. A WRITE or STASH sends the
+lower half of its line in its first flit and the upper half in its second, so
+its halves land in banks 0 and 1. A one-flit op with data (an ATOMIC) keeps
+its half in bank 0 even when it is the upper half. The data stage reads both
+banks in one cycle and so gets the whole line and its 64 strobes at once. The
+pool records which halves each entry holds and returns bank 0 as the upper
+half when the entry holds no lower half.
 
-A WRITE or STASH sends the lower half of its line in its first flit and the
-upper half in its second. The pool takes that second flit into bank 1 in the
-same cycle as another op's first flit into bank 0, because the banks have
-separate write ports. A two-flit op thus costs its channel two cycles but
-takes only one arrival slot from the other sources.
+The pool takes a second flit into bank 1 in the same cycle as another op's
+first flit into bank 0, because the banks have separate write ports. A
+two-flit op thus costs its channel two cycles but takes only one arrival slot
+from the other sources.
 
 The pool's ready signals come from flops. At each edge the pool grants the
 next cycle's first flit and second flit, round-robin over the sources that
 are valid now, with the free entries and per-source counts as they will stand
 after this cycle. No source's valid therefore reaches another source's ready
-in the same cycle. The price is one cycle for a source that was idle, and a
-first flit is granted beside a second flit only when its source is already
-waiting with a flit known to go to bank 0. Two sources that stream writes
-therefore reach about 1.33 flits a cycle rather than two.
+in the same cycle, and the price is one cycle for a source that was idle. The
+grants need not know the next flits, because each kind of flit has its own
+bank. Whenever a source has an open op and another source offers a first
+flit, both are granted and both flits are taken in the same cycle.
+
+Every op needs one of the first-flit slots, one a cycle, so the pool accepts
+at most one op a cycle and at most two flits. Two sources that stream
+two-flit writes reach two flits a cycle. With a third source of one-flit ops
+beside them, the pool takes five flits every three cycles. The op pool tests
+``op_pool_pair_rate_two`` and ``op_pool_pair_rate`` of ``make test`` measure
+these two rates.
 
 Each source has a FIFO of pool indices in arrival order, with a head (the
 oldest op not yet past T2) and an issue pointer. T0 takes the op at a

@@ -249,9 +249,11 @@ Every named test is run by ``make test``.
      - The budget is counted in flits. The pool takes the second flit of a
        WRITE or STASH into write-data bank 1 in the same cycle as another
        op's first flit into bank 0, because the banks have separate write
-       ports. Lands with the stash engine.
-     - ``dv/top``: throughput with the stash at full rate and Zipf 1.1
-       updates together. Not yet covered.
+       ports. The pool grants the pair whenever both flits are offered.
+     - ``op_pool_pair_rate`` and ``op_pool_pair_rate_two``: the pool's flit
+       rate with two-flit streams. ``dv/top``: throughput with the stash at
+       full rate and Zipf 1.1 updates together, not yet covered, because the
+       engines are not built.
    * - R2
      - An update brings line X into a coalescing-buffer entry and a CLEAN
        leaves it there clean. A READ miss in X's set takes X's way as a

@@ -83,7 +83,12 @@ RLAST and response code. ``tb_op_pool`` models the tag pipeline, the MSHRs
 and the data stage around the op pool. It checks that each source reaches T2
 in order, that a cancel drops the source's younger ops in T0 and T1, that
 parked ops replay with their MSHR and fill-error flag, and that write data
-comes back intact. ``tb_regs`` drives the register block through APB with
+comes back intact. Its rate tests stream two-flit ops from two sources, with
+and without a third source of one-flit ops, into a data stage that takes an op
+a cycle. They count the flits taken while every source still has ops to send
+and fail below five flits in three cycles (``op_pool_pair_rate``) and two
+flits a cycle (``op_pool_pair_rate_two``), with one flit allowed at the edges
+of the window. ``tb_regs`` drives the register block through APB with
 random event pulses and checks reset values, strobes, refusals, counters and
 the interrupt.
 

@@ -128,10 +128,7 @@ module frb_op_pool
   logic       [    NUM_SRC-1:0]              open_valid_d;
   logic                                      free_next;
   logic       [    NUM_SRC-1:0]              first_cand;
-  logic       [    NUM_SRC-1:0]              first_low_bank;
   logic       [    NUM_SRC-1:0]              first_pick;
-  logic                                      first_offer;
-  logic       [    NUM_SRC-1:0]              first_grant_d;
   logic       [    NUM_SRC-1:0]              cont_cand;
   logic       [    NUM_SRC-1:0]              cont_pick;
 
@@ -164,6 +161,7 @@ module frb_op_pool
   wd_word_t   [     HALVES-1:0]              wd_wdata;
   logic       [     HALVES-1:0][ POOL_W-1:0] wd_waddr;
   wd_word_t   [     HALVES-1:0]              wd_rdata;
+  wd_word_t                                  wd_upper;
   logic       [  HDR_RAM_W-1:0]              hdr_wdata;
   /* verilator lint_off UNUSEDSIGNAL */  // padding bits above the header
   logic       [  HDR_RAM_W-1:0]              hdr_rdata;
@@ -207,7 +205,7 @@ module frb_op_pool
   end
 
   // Accept up to two flits a cycle on the registered grants: one that opens
-  // an op and one that continues an open op, in different write-data banks
+  // an op into bank 0 and one that continues an open op into bank 1
   always_comb begin
     first_src  = SRC_ING0;
     first_flit = xbar_slc_req_flit[0];
@@ -301,10 +299,9 @@ module frb_op_pool
     end
   end
 
-  // Offer next cycle's grants to the sources seen this cycle. A source that
-  // was waiting holds its flit, so its bank is known. A source that was just
-  // served may open its next op in either bank, so it gets a first-flit
-  // grant beside a continuing one only when its held flit is in bank 0.
+  // Offer next cycle's grants to the sources seen this cycle. A first flit
+  // always goes to bank 0 and a second flit to bank 1, whatever their halves,
+  // so both grants can be given without knowing the next flits.
   assign free_next = (busy_d != '1);
 
   always_comb begin
@@ -312,7 +309,6 @@ module frb_op_pool
       cont_cand[s] = top_slc_issue_en && xbar_slc_req_valid[s] && open_valid_d[s];
       first_cand[s] = top_slc_issue_en && xbar_slc_req_valid[s] && !open_valid_d[s] &&
           free_next && (count_d[s] < COUNT_W'(SRC_DEPTH));
-      first_low_bank[s] = xbar_slc_req_valid[s] && !req_take[s] && !xbar_slc_req_flit[s].half;
     end
   end
 
@@ -322,7 +318,7 @@ module frb_op_pool
       .clk    (clk),
       .rst_n  (rst_n),
       .req    (first_cand),
-      .advance(first_offer),
+      .advance(1'b1),
       .grant  (first_pick)
   );
 
@@ -336,19 +332,13 @@ module frb_op_pool
       .grant  (cont_pick)
   );
 
-  // A continuing flit wins a bank conflict; the first-flit winner keeps its
-  // turn, and no op opens meanwhile, so it is served once the open ops close
-  assign first_offer = (first_pick != '0) &&
-      ((cont_pick == '0) || ((first_pick & first_low_bank) != '0));
-  assign first_grant_d = first_offer ? first_pick : '0;
-
   // Register the grants, which drive the ready outputs
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       first_grant_q <= '0;
       cont_grant_q  <= '0;
     end else begin
-      first_grant_q <= first_grant_d;
+      first_grant_q <= first_pick;
       cont_grant_q  <= cont_pick;
     end
   end
@@ -551,20 +541,13 @@ module frb_op_pool
       .wmask('1)
   );
 
-  // Write data banks, one per line half
-  always_comb begin
-    for (int h = 0; h < HALVES; h++) begin
-      if (cont_fire && (cont_flit.half == 1'(h))) begin
-        wd_we[h]    = 1'b1;
-        wd_waddr[h] = cont_idx;
-        wd_wdata[h] = '{strb: cont_flit.strb, data: cont_flit.data};
-      end else begin
-        wd_we[h]    = first_fire && (first_flit.half == 1'(h));
-        wd_waddr[h] = free_idx;
-        wd_wdata[h] = '{strb: first_flit.strb, data: first_flit.data};
-      end
-    end
-  end
+  // Write first flits to bank 0 and second flits to bank 1
+  assign wd_we[0]    = first_fire;
+  assign wd_waddr[0] = free_idx;
+  assign wd_wdata[0] = '{strb: first_flit.strb, data: first_flit.data};
+  assign wd_we[1]    = cont_fire;
+  assign wd_waddr[1] = cont_idx;
+  assign wd_wdata[1] = '{strb: cont_flit.strb, data: cont_flit.data};
 
   // Track which halves an entry holds, so a one-flit op never shows the
   // stale strobes of an earlier op in its other half
@@ -600,9 +583,16 @@ module frb_op_pool
         .wdata(wd_wdata[h]),
         .wmask('1)
     );
-
-    assign pool_da_wd_data[h*DATA_W+:DATA_W] = wd_rdata[h].data;
-    assign pool_da_wd_strb[h*STRB_W+:STRB_W] = wd_rdata[h].strb & {STRB_W{rd_half_valid_q[h]}};
   end
+
+  // Return each half from its bank. A one-flit op in the upper half sits in
+  // bank 0, so the upper half takes bank 0 when the entry holds no lower half.
+  // The mux sits beside the data stage's 32-way macro select, which is longer.
+  assign wd_upper = rd_half_valid_q[0] ? wd_rdata[1] : wd_rdata[0];
+
+  assign pool_da_wd_data = {wd_upper.data, wd_rdata[0].data};
+  assign pool_da_wd_strb = {
+    wd_upper.strb & {STRB_W{rd_half_valid_q[1]}}, wd_rdata[0].strb & {STRB_W{rd_half_valid_q[0]}}
+  };
 
 endmodule

@@ -151,11 +151,14 @@ module frb_op_pool_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     cont_fire |-> xbar_slc_req_flit[cont_src].half);
 
-  a_banks_distinct :
+  // Bank 0 holds a two-flit op's lower half, so its first flit must be half 0
+  a_first_of_two_low :
   assert property (@(posedge clk) disable iff (!rst_n)
-    first_fire && cont_fire |->
-      (xbar_slc_req_flit[first_src].half != xbar_slc_req_flit[cont_src].half) &&
-      (first_src != cont_src));
+    first_fire && !xbar_slc_req_flit[first_src].last |-> !xbar_slc_req_flit[first_src].half);
+
+  a_dual_sources_distinct :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    first_fire && cont_fire |-> first_src != cont_src);
 
   // Arrival grants, one of each kind at most
   a_grants_onehot :

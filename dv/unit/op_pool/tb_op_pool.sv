@@ -5,6 +5,8 @@ module tb_op_pool;
 
   localparam int OPS_PER_SRC = 300;
   localparam int MAX_CYCLES = 100000;
+  localparam int RATE_WARMUP = 20;
+  localparam int RATE_MIN_WINDOW = 300;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -139,6 +141,15 @@ module tb_op_pool;
   int                      bubble_percent = 0;
   int                      solo_src = -1;
   int                      active_srcs = NUM_SRC;
+  logic      [NUM_SRC-1:0] active_mask = '1;
+  int                      rate_test = 0;
+  int                      data_pipe = 0;
+  int                      data_wait_max = 6;
+  int                      rate_warm = 0;
+  int                      rate_cycles = 0;
+  int                      rate_flits = 0;
+  bit                      pipe_valid            [        2];
+  data_job_t               pipe_job              [        2];
   int                      cycle = 0;
   int                      solo_flits = 0;
   int                      solo_taken = 0;
@@ -172,6 +183,9 @@ module tb_op_pool;
     if (src == SRC_MAINT) begin
       op.hdr.kind = OP_MAINT;
     end
+    if (rate_test != 0) begin
+      op.hdr.kind = (src == SRC_SKETCH) ? OP_SKETCH : OP_WRITE;
+    end
     op.hdr.full = (op.hdr.kind == OP_WRITE) && ($urandom_range(0, 1) == 0);
     for (int w = 0; w < LINE_W / 32; w++) begin
       op.data[w*32+:32] = $urandom();
@@ -200,7 +214,8 @@ module tb_op_pool;
   always @(posedge clk) begin
     for (int s = 0; s < NUM_SRC; s++) begin
       if (!req_valid[s] || req_ready[s]) begin
-        want_q[s] <= (solo_src < 0) ? ($urandom_range(0, 3) != 0) : (s == solo_src);
+        want_q[s] <= active_mask[s] &&
+            ((solo_src >= 0) || (rate_test != 0) || ($urandom_range(0, 3) != 0));
       end
       if (req_valid[s] && req_ready[s]) begin
         if (req_flit[s].last) begin
@@ -236,6 +251,25 @@ module tb_op_pool;
       end
       solo_last = cycle;
       solo_taken++;
+    end
+  end
+
+  // Count the flits taken while every streaming source still has ops to send
+  always @(posedge clk) begin
+    if (rate_test != 0 && issue_en && rst_n) begin
+      bit streaming;
+      streaming = 1'b1;
+      for (int s = 0; s < NUM_SRC; s++) begin
+        if (active_mask[s] && send_seq[s] >= OPS_PER_SRC) begin
+          streaming = 1'b0;
+        end
+      end
+      if (streaming && rate_warm < RATE_WARMUP) begin
+        rate_warm++;
+      end else if (streaming) begin
+        rate_cycles++;
+        rate_flits += $countones(req_valid & req_ready);
+      end
     end
   end
 
@@ -321,7 +355,7 @@ module tb_op_pool;
             parked_entry[t2_q.idx] = 1'b1;
             parks++;
           end else begin
-            data_jobs.push_back('{int'(t2_q.idx), src, seq, $urandom_range(0, 6)});
+            data_jobs.push_back('{int'(t2_q.idx), src, seq, $urandom_range(0, data_wait_max)});
             parked_entry[t2_q.idx] = 1'b0;
             if (t2_q.replay) begin
               replays++;
@@ -365,27 +399,57 @@ module tb_op_pool;
     end
   end
 
-  // Model the data stage: read the write data, check it, free the entry
+  // Check the write data that the pool returns for one op
+  task automatic check_data(input data_job_t job);
+    op_t op;
+    op = ops[job.src][job.seq];
+    if (op.hdr.kind == OP_WRITE) begin
+      if (wd_data != op.data || wd_strb != op.strb) begin
+        fail($sformatf("write data of op %0d.%0d", job.src, job.seq));
+      end
+    end else if (wd_data[op.half*DATA_W+:DATA_W] != op.data[op.half*DATA_W+:DATA_W] ||
+                 wd_strb[op.half*STRB_W+:STRB_W] != op.strb[op.half*STRB_W+:STRB_W] ||
+                 wd_strb[(1-op.half)*STRB_W+:STRB_W] != '0) begin
+      fail($sformatf("one-flit data of op %0d.%0d", job.src, job.seq));
+    end
+  endtask
+
+  // Model the data stage: read the write data, check it, free the entry. It
+  // takes one op every three cycles, or one a cycle when pipelined.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wd_rd_en   <= 1'b0;
       done_valid <= 1'b0;
       read_stage <= 0;
+      pipe_valid[0] = 1'b0;
+      pipe_valid[1] = 1'b0;
+    end else if (data_pipe != 0) begin
+      wd_rd_en   <= 1'b0;
+      done_valid <= 1'b0;
+      if (pipe_valid[1]) begin
+        check_data(pipe_job[1]);
+        done_valid <= 1'b1;
+        done_idx   <= POOL_W'(pipe_job[1].idx);
+        done_count++;
+      end
+      pipe_valid[1] = pipe_valid[0];
+      pipe_job[1]   = pipe_job[0];
+      pipe_valid[0] = 1'b0;
+      if (data_jobs.size() > 0) begin
+        if (data_jobs[0].wait_cycles > 0) begin
+          data_jobs[0].wait_cycles--;
+        end else begin
+          pipe_job[0]   = data_jobs.pop_front();
+          pipe_valid[0] = 1'b1;
+          wd_rd_en  <= 1'b1;
+          wd_rd_idx <= POOL_W'(pipe_job[0].idx);
+        end
+      end
     end else begin
       wd_rd_en   <= 1'b0;
       done_valid <= 1'b0;
       if (read_stage == 2) begin
-        op_t op;
-        op = ops[read_job.src][read_job.seq];
-        if (op.hdr.kind == OP_WRITE) begin
-          if (wd_data != op.data || wd_strb != op.strb) begin
-            fail($sformatf("write data of op %0d.%0d", read_job.src, read_job.seq));
-          end
-        end else if (wd_data[op.half*DATA_W+:DATA_W] != op.data[op.half*DATA_W+:DATA_W] ||
-                     wd_strb[op.half*STRB_W+:STRB_W] != op.strb[op.half*STRB_W+:STRB_W] ||
-                     wd_strb[(1-op.half)*STRB_W+:STRB_W] != '0) begin
-          fail($sformatf("one-flit data of op %0d.%0d", read_job.src, read_job.seq));
-        end
+        check_data(read_job);
         done_valid <= 1'b1;
         done_idx   <= POOL_W'(read_job.idx);
         done_count++;
@@ -415,6 +479,18 @@ module tb_op_pool;
     void'($value$plusargs("burst=%d", replay_burst));
     void'($value$plusargs("bubble=%d", bubble_percent));
     void'($value$plusargs("solo=%d", solo_src));
+    void'($value$plusargs("rate=%d", rate_test));
+    void'($value$plusargs("pipe=%d", data_pipe));
+    void'($value$plusargs("wait=%d", data_wait_max));
+    if (solo_src >= 0) begin
+      active_mask = NUM_SRC'(1) << solo_src;
+    end else if (rate_test == 1) begin
+      active_mask = (NUM_SRC'(1) << SRC_ING0) | (NUM_SRC'(1) << SRC_SKETCH) |
+          (NUM_SRC'(1) << SRC_STASH);
+    end else if (rate_test == 2) begin
+      active_mask = (NUM_SRC'(1) << SRC_ING0) | (NUM_SRC'(1) << SRC_STASH);
+    end
+    active_srcs = $countones(active_mask);
     for (int s = 0; s < NUM_SRC; s++) begin
       for (int n = 0; n < OPS_PER_SRC; n++) begin
         ops[s][n] = make_op(s, n);
@@ -429,7 +505,6 @@ module tb_op_pool;
 
     // Count the flits of a lone source's first 16 ops
     if (solo_src >= 0) begin
-      active_srcs = 1;
       for (int n = 0; n < 16; n++) begin
         solo_flits += (ops[solo_src][n].hdr.kind == OP_WRITE) ? 2 : 1;
       end
@@ -443,7 +518,7 @@ module tb_op_pool;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
     repeat (2) @(negedge clk);
-    want_q = (solo_src < 0) ? '1 : NUM_SRC'(1) << solo_src;
+    want_q = active_mask;
     repeat (5) @(negedge clk);
     if (req_ready != '0 || t0_valid) begin
       fail("pool active before issue enable");
@@ -472,7 +547,7 @@ module tb_op_pool;
            ));
     end
     for (int s = 0; s < NUM_SRC; s++) begin
-      if ((solo_src < 0 || s == solo_src) && retire_seq[s] != OPS_PER_SRC) begin
+      if (active_mask[s] && retire_seq[s] != OPS_PER_SRC) begin
         fail($sformatf("source %0d retired %0d ops", s, retire_seq[s]));
       end
     end
@@ -490,6 +565,31 @@ module tb_op_pool;
       if (solo_taken != solo_flits || solo_last - solo_first != solo_flits - 1) begin
         fail($sformatf(
              "lone source took %0d cycles for %0d flits", solo_last - solo_first + 1, solo_flits));
+      end
+    end
+    // Every op needs the one first-flit slot a cycle, and each second flit
+    // rides beside another op's first flit. Two sources of two-flit ops
+    // beside one of one-flit ops then give 5 flits every 3 cycles, and the
+    // two sources alone give 2 flits a cycle. Allow one flit at the edges of
+    // the window.
+    if (rate_test != 0) begin
+      int rate_num;
+      int rate_den;
+      rate_num = (rate_test == 1) ? 5 : 2;
+      rate_den = (rate_test == 1) ? 3 : 1;
+      $display("tb_op_pool: %0d flits in %0d cycles, %0d.%03d flits a cycle, %0d in %0d required",
+               rate_flits, rate_cycles, rate_flits / rate_cycles,
+               (rate_flits * 1000 / rate_cycles) % 1000, rate_num, rate_den);
+      if (rate_cycles < RATE_MIN_WINDOW) begin
+        fail($sformatf("rate window of %0d cycles is too short", rate_cycles));
+      end else if (rate_den * rate_flits < rate_num * rate_cycles - rate_den) begin
+        fail($sformatf(
+             "%0d flits in %0d cycles, below %0d flits in %0d cycles",
+             rate_flits,
+             rate_cycles,
+             rate_num,
+             rate_den
+             ));
       end
     end
     $display(

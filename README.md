@@ -94,6 +94,5 @@ stream are not measured, because those engines are not built.
 - Design-review findings that need units not built yet have no test: rows 1, 3, 6, 8, 11, 12, A, B, D, E, R1 to R4 and R6 of `doc/design_review.rst`, and the maintenance parts of rows 2, 5 and 10.
 - The data array assumes that a macro's read data stays valid while a fill writes another row of the same macro pair. The simulation models behave so, but the macros' Liberty files do not state it.
 - While a fill beat is written, every data-stage write in the slice waits a cycle, because there is one write bus per line half.
-- The op pool grants a first flit beside another op's second flit only when the first flit's source is already waiting, so two sources that stream writes into one slice reach about 1.33 flits a cycle rather than two. The stash-beside-sketch budget (review row R1) counts on the pair.
 - Coverage figures come from Verilator, which counts a combinational block as covered whenever it evaluates, also on cycles with no op in its stage, and puts no points on continuous assignments.
 - The top-level reference model checks data byte by byte, so it would not see a read that mixes two writes within one line visit. The slice testbench checks this only partly.
