@@ -587,7 +587,8 @@ module frb_op_pool
 
   // Return each half from its bank. A one-flit op in the upper half sits in
   // bank 0, so the upper half takes bank 0 when the entry holds no lower half.
-  // The mux sits beside the data stage's 32-way macro select, which is longer.
+  // The select is a flop loaded with the read, so only its 288-bit fan-out
+  // tree lies in front of the mux.
   assign wd_upper = rd_half_valid_q[0] ? wd_rdata[1] : wd_rdata[0];
 
   assign pool_da_wd_data = {wd_upper.data, wd_rdata[0].data};
