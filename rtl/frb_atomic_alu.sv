@@ -3,14 +3,14 @@
 module frb_atomic_alu
   import frb_pkg::*;
 (
-    input  logic               [63:0] alu_old_word,
-    input  logic                      alu_is_sketch,
-    input  amo_op_e                   alu_amo_op,
-    input  part_mode_t                alu_mode,
-    input  logic               [ 7:0] alu_byte_en,
-    input  logic               [63:0] alu_operand,
-    input  logic signed        [16:0] alu_incr,
-    output logic               [63:0] alu_new_word
+    input  logic        [63:0] alu_old_word,
+    input  logic               alu_is_sketch,
+    input  amo_op_e            alu_amo_op,
+    input  part_mode_t         alu_mode,
+    input  logic        [ 7:0] alu_byte_en,
+    input  logic        [63:0] alu_operand,
+    input  logic signed [16:0] alu_incr,
+    output logic        [63:0] alu_new_word
 );
 
   localparam int WORD_W = 64;
@@ -28,9 +28,9 @@ module frb_atomic_alu
   assign signed_mode   = (alu_mode.add_mode == ADD_SSAT);
   assign unsigned_mode = (alu_mode.add_mode == ADD_USAT);
 
-  // Work every lane width in parallel, so the add is the only long path.
-  // The sum is wide enough for the lane value plus the whole increment,
-  // so a sketch increment is never clamped before the add.
+  // Work every lane width in parallel, which leaves the add as the only long
+  // path. Each sum holds the lane value plus the whole sketch increment, and
+  // only the sum is saturated.
   for (genvar w = 0; w < NUM_LANE_W; w++) begin : g_width
     localparam int LANE_W = 8 << w;
     localparam int LANES = WORD_W / LANE_W;
@@ -57,7 +57,7 @@ module frb_atomic_alu
       assign arg_lane = alu_operand[l*LANE_W+:LANE_W];
 
       // Extend both terms to full precision
-      assign old_ext = signed_mode ? SUM_W'($signed(old_lane)) : SUM_W'(old_lane);
+      assign old_ext  = signed_mode ? SUM_W'($signed(old_lane)) : SUM_W'(old_lane);
 
       always_comb begin
         if (alu_is_sketch) begin
@@ -71,12 +71,12 @@ module frb_atomic_alu
 
       assign sum = old_ext + arg_ext;
 
-      // Range of the sum from its upper bits
+      // Find the sum's range from its upper bits
       assign sum_neg = sum[SUM_W-1];
       assign sum_fits_unsigned = (sum[SUM_W-1:LANE_W] == '0);
       assign sum_fits_signed = (sum[SUM_W-1:LANE_W-1] == '0) || (sum[SUM_W-1:LANE_W-1] == '1);
 
-      // Limits that a saturating lane keeps
+      // Detect a lane held at a sticky limit
       always_comb begin
         sticky = 1'b0;
         if (unsigned_mode) begin
