@@ -5,7 +5,6 @@ rtl/frb_ram_1p.sv
 rtl/frb_ram_1r1w.sv
 rtl/frb_atomic_alu.sv
 rtl/frb_axi_ingress.sv
-rtl/frb_atomic_alu.sv
 rtl/frb_atomic_unit.sv
 rtl/frb_data_array.sv
 rtl/frb_ing_rsplit.sv
