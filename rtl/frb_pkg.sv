@@ -126,6 +126,15 @@ package frb_pkg;
     logic signed [16:0]    incr;
   } sketch_arg_t;
 
+  // Sketch slot configuration held in flops; base is address bits 39:8
+  typedef struct packed {
+    logic [ADDR_W-9:0] base;
+    logic [3:0]        k;
+    logic              count_sketch;
+    logic [PART_W-1:0] part;
+    part_mode_t        mode;
+  } sketch_cfg_t;
+
   typedef struct packed {
     logic [ARG_W-8:0] pad;
     maint_op_e        op;

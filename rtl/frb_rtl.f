@@ -12,6 +12,9 @@ rtl/frb_mshr.sv
 rtl/frb_op_pool.sv
 rtl/frb_order_tracker.sv
 rtl/frb_regs.sv
+rtl/frb_sketch_hash.sv
+rtl/frb_sketch_slots.sv
+rtl/frb_sketch.sv
 rtl/frb_slice.sv
 rtl/frb_tag_pipe.sv
 rtl/frb_victim_sel.sv
