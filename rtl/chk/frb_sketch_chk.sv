@@ -1,0 +1,179 @@
+// Sketch engine checker
+
+// Reset is sampled by the assertions as well as by the flops
+/* verilator lint_off SYNCASYNCNET */
+
+module frb_sketch_chk
+  import frb_pkg::*;
+(
+    input logic                                   clk,
+    input logic                                   rst_n,
+    input logic                                   top_skt_en,
+    input logic                                   dig_tready,
+    input logic       [   NUM_SLICES-1:0]         skt_slc_req_valid,
+    input logic       [   NUM_SLICES-1:0]         slc_skt_req_ready,
+    input req_flit_t  [   NUM_SLICES-1:0]         skt_slc_req_flit,
+    input logic       [   NUM_SLICES-1:0]         slc_skt_rsp_valid,
+    input rsp_t       [   NUM_SLICES-1:0]         slc_skt_rsp,
+    input logic       [              1:0]         skt_mnt_cmd_valid,
+    input logic       [              1:0]         mnt_skt_cmd_ready,
+    input maint_cmd_t [              1:0]         skt_mnt_cmd,
+    input logic       [              1:0]         mnt_skt_cmd_done,
+    input logic                                   regs_skt_acc_valid,
+    input logic                                   acc_write,
+    input logic       [   APB_ADDR_W-3:0]         acc_word,
+    input logic                                   skt_regs_acc_ready,
+    input logic       [   APB_DATA_W-1:0]         skt_regs_acc_rdata,
+    input logic                                   skt_regs_acc_err,
+    input logic                                   hash_valid_q,
+    input logic       [   NUM_SLICES-1:0]         queue_push_ready,
+    input logic                                   pipe_slot_swap_wait,
+    input logic       [              1:0][2:0]    slot_state
+);
+
+  localparam logic [2:0] ST_CLEARING = 3'd1;
+  localparam logic [2:0] ST_ACTIVE = 3'd3;
+  localparam int MARKER_CNT_W = 3;
+
+  logic [1:0]                                     mnt_busy_q;
+  logic [NUM_SLICES-1:0][1:0][MARKER_CNT_W-1:0]   markers_q;
+  logic [NUM_SLICES-1:0][1:0]                     closed_q;
+  logic [1:0]                                     mnt_fire;
+  logic [NUM_SLICES-1:0]                          req_fire;
+
+  assign mnt_fire = skt_mnt_cmd_valid & mnt_skt_cmd_ready;
+  assign req_fire = skt_slc_req_valid & slc_skt_req_ready;
+
+  // Track commands, outstanding markers and banks closed by a marker
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mnt_busy_q <= '0;
+      markers_q  <= '0;
+      closed_q   <= '0;
+    end else begin
+      for (int slot = 0; slot < 2; slot++) begin
+        if (mnt_skt_cmd_done[slot]) begin
+          mnt_busy_q[slot] <= 1'b0;
+        end else if (mnt_fire[slot]) begin
+          mnt_busy_q[slot] <= 1'b1;
+        end
+        for (int slice = 0; slice < NUM_SLICES; slice++) begin
+          logic sent;
+          logic acked;
+          sent = req_fire[slice] && (skt_slc_req_flit[slice].hdr.kind == OP_EPOCH)
+              && (skt_slc_req_flit[slice].hdr.rd_tag[0] == 1'(slot));
+          acked = slc_skt_rsp_valid[slice] && slc_skt_rsp[slice].wr_tag[0]
+              && (slc_skt_rsp[slice].rd_tag[0] == 1'(slot));
+          markers_q[slice][slot] <= markers_q[slice][slot] + MARKER_CNT_W'(sent)
+              - MARKER_CNT_W'(acked);
+          if (sent) begin
+            closed_q[slice][slot] <= 1'b1;
+          end else if (slot_state[slot] == ST_CLEARING) begin
+            closed_q[slice][slot] <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  // Digest port
+  a_no_digest_before_walk :
+  assert property (@(posedge clk) disable iff (!rst_n) !top_skt_en |-> !dig_tready);
+  a_swap_wait_holds_port :
+  assert property (@(posedge clk) disable iff (!rst_n) pipe_slot_swap_wait |-> !dig_tready);
+
+  // Queues take every hashed entry
+  a_queue_room :
+  assert property (@(posedge clk) disable iff (!rst_n) hash_valid_q |-> &queue_push_ready);
+
+  // At most one ACTIVE slot
+  a_one_active :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !((slot_state[0] == ST_ACTIVE) && (slot_state[1] == ST_ACTIVE)));
+
+  for (genvar slice = 0; slice < NUM_SLICES; slice++) begin : g_slice
+    // Hold a flit until the slice takes it
+    a_req_stable :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      skt_slc_req_valid[slice] && !slc_skt_req_ready[slice] |=>
+        skt_slc_req_valid[slice] && $stable(skt_slc_req_flit[slice]));
+
+    // Row r goes to slice r, one flit an op
+    a_req_slice :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      skt_slc_req_valid[slice] && (skt_slc_req_flit[slice].hdr.kind == OP_SKETCH) |->
+        slice_of(skt_slc_req_flit[slice].hdr.la) == SLICE_W'(slice));
+    a_req_kind :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      skt_slc_req_valid[slice] |-> skt_slc_req_flit[slice].last
+        && ((skt_slc_req_flit[slice].hdr.kind == OP_SKETCH)
+          || (skt_slc_req_flit[slice].hdr.kind == OP_EPOCH)));
+
+    // No update of a bank after its marker until the slot is armed again
+    for (genvar slot = 0; slot < 2; slot++) begin : g_closed
+      a_no_update_after_marker :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        skt_slc_req_valid[slice] && (skt_slc_req_flit[slice].hdr.kind == OP_SKETCH)
+          && (skt_slc_req_flit[slice].hdr.rd_tag[0] == 1'(slot)) |-> !closed_q[slice][slot]);
+    end
+  end
+
+  for (genvar slot = 0; slot < 2; slot++) begin : g_slot
+    // One command an origin, held until taken
+    a_mnt_stable :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      skt_mnt_cmd_valid[slot] && !mnt_skt_cmd_ready[slot] |=>
+        skt_mnt_cmd_valid[slot] && $stable(skt_mnt_cmd[slot]));
+    a_mnt_one_outstanding :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      skt_mnt_cmd_valid[slot] |-> !mnt_busy_q[slot]);
+    a_mnt_range :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      skt_mnt_cmd_valid[slot] |-> skt_mnt_cmd[slot].by_range
+        && ((skt_mnt_cmd[slot].op == MNT_ZERO) || (skt_mnt_cmd[slot].op == MNT_CLEAN_INVAL)));
+
+    // Retire only after every slice has acknowledged the slot's marker
+    a_retire_after_markers :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      skt_mnt_cmd_valid[slot] && (skt_mnt_cmd[slot].op == MNT_CLEAN_INVAL) |->
+        (markers_q[0][slot] == '0) && (markers_q[1][slot] == '0)
+          && (markers_q[2][slot] == '0) && (markers_q[3][slot] == '0)
+          && closed_q[0][slot] && closed_q[1][slot] && closed_q[2][slot] && closed_q[3][slot]);
+  end
+
+  // Register window: only a SLOT_DATA read waits, and a refused read returns zero
+  a_acc_wait_only_data_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    regs_skt_acc_valid && !skt_regs_acc_ready |->
+      !acc_write && (acc_word == REG_SLOT_DATA[APB_ADDR_W-1:2]));
+  a_acc_err_reads_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    regs_skt_acc_valid && skt_regs_acc_err && !acc_write |-> skt_regs_acc_rdata == '0);
+
+endmodule
+
+bind frb_sketch frb_sketch_chk u_frb_sketch_chk (
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .top_skt_en         (top_skt_en),
+    .dig_tready         (dig_tready),
+    .skt_slc_req_valid  (skt_slc_req_valid),
+    .slc_skt_req_ready  (slc_skt_req_ready),
+    .skt_slc_req_flit   (skt_slc_req_flit),
+    .slc_skt_rsp_valid  (slc_skt_rsp_valid),
+    .slc_skt_rsp        (slc_skt_rsp),
+    .skt_mnt_cmd_valid  (skt_mnt_cmd_valid),
+    .mnt_skt_cmd_ready  (mnt_skt_cmd_ready),
+    .skt_mnt_cmd        (skt_mnt_cmd),
+    .mnt_skt_cmd_done   (mnt_skt_cmd_done),
+    .regs_skt_acc_valid (regs_skt_acc_valid),
+    .acc_write          (regs_skt_acc.write),
+    .acc_word           (regs_skt_acc.addr[frb_pkg::APB_ADDR_W-1:2]),
+    .skt_regs_acc_ready (skt_regs_acc_ready),
+    .skt_regs_acc_rdata (skt_regs_acc_rdata),
+    .skt_regs_acc_err   (skt_regs_acc_err),
+    .hash_valid_q       (hash_valid_q),
+    .queue_push_ready   (queue_push_ready),
+    .pipe_slot_swap_wait(pipe_slot_swap_wait),
+    .slot_state         (u_slots.state_q)
+);
