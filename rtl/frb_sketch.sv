@@ -65,12 +65,15 @@ module frb_sketch
     logic [FLOW_W-1:0]  flow;
   } digest_t;
 
+  // The bank's base rides along, so the placement stage needs no slot mux
   typedef struct packed {
-    logic                         marker;
-    logic                         bank;
-    logic [BYTES_W-1:0]           bytes;
-    logic [ROWS-1:0]              negate;
-    logic [ROWS-1:0][INDEX_W-1:0] index;
+    logic                            marker;
+    logic                            bank;
+    logic [ADDR_W-9:0]               base;
+    logic [BYTES_W-1:0]              bytes;
+    logic [ROWS-1:0]                 negate;
+    logic [ROWS-1:0][GROUP_W-1:0]    group;
+    logic [ROWS-1:0][LINE_OFF_W-1:0] offset;
   } hashed_t;
 
   typedef struct packed {
@@ -115,10 +118,12 @@ module frb_sketch
   logic                                         hash_valid_q;
   hashed_t                                      hash_q;
   hashed_t                                      hash_next;
-  logic        [       ADDR_W-9:0]              hash_base;
-  logic        [                3:0]            hash_k;
-  lane_w_e                                      hash_lane;
-  logic                                         hash_count_sketch;
+  logic        [       ADDR_W-9:0]              active_base;
+  logic        [                3:0]            active_k;
+  lane_w_e                                      active_lane;
+  logic                                         active_count_sketch;
+  logic        [           ROWS-1:0][INDEX_W-1:0] active_counter;
+  logic        [           ROWS-1:0][INDEX_W+1:0] active_counter_byte;
 
   // Queues
   update_t     [           ROWS-1:0]            queue_push_data;
@@ -214,13 +219,27 @@ module frb_sketch
     end
   end
 
-  // Hash the digest, or pass a marker
+  // Hash the digest, mask the counter to K bits and scale it by the lane, or pass a marker
+  assign active_base         = slot_pipe_cfg[slot_pipe_active_slot].base;
+  assign active_k            = slot_pipe_cfg[slot_pipe_active_slot].k;
+  assign active_lane         = slot_pipe_cfg[slot_pipe_active_slot].mode.lane_w;
+  assign active_count_sketch = slot_pipe_cfg[slot_pipe_active_slot].count_sketch;
+
   always_comb begin
     hash_next.marker = marker_go;
     hash_next.bank   = marker_go ? marker_bank : slot_pipe_active_slot;
+    hash_next.base   = active_base;
     hash_next.bytes  = in_digest_q.bytes;
-    hash_next.negate = hash_pipe_negate;
-    hash_next.index  = hash_pipe_index;
+    for (int row = 0; row < ROWS; row++) begin
+      for (int bit_index = 0; bit_index < INDEX_W; bit_index++) begin
+        active_counter[row][bit_index] = hash_pipe_index[row][bit_index]
+            && (4'(bit_index) < active_k);
+      end
+      active_counter_byte[row] = {2'b00, active_counter[row]} << active_lane;
+      hash_next.group[row]  = active_counter_byte[row][INDEX_W+1:LINE_OFF_W];
+      hash_next.offset[row] = active_counter_byte[row][LINE_OFF_W-1:0];
+      hash_next.negate[row] = hash_pipe_negate[row] && active_count_sketch;
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -238,28 +257,13 @@ module frb_sketch
   end
 
   // Place each row's counter: its group's first line, then the line of slice r
-  assign hash_base         = slot_pipe_cfg[hash_q.bank].base;
-  assign hash_k            = slot_pipe_cfg[hash_q.bank].k;
-  assign hash_lane         = slot_pipe_cfg[hash_q.bank].mode.lane_w;
-  assign hash_count_sketch = slot_pipe_cfg[hash_q.bank].count_sketch;
 
   for (genvar row = 0; row < ROWS; row++) begin : g_row
-    logic [   INDEX_W-1:0] counter;
-    logic [ INDEX_W+1:0] counter_byte;
-    logic [   GROUP_W-1:0] group;
-    logic [ LA_W-3:0]      group_line;
-    logic [   SLICE_W-1:0] group_slice;
-    logic [    INCR_W-1:0] magnitude;
+    logic [LA_W-3:0]    group_line;
+    logic [SLICE_W-1:0] group_slice;
+    logic [ INCR_W-1:0] magnitude;
 
-    always_comb begin
-      for (int bit_index = 0; bit_index < INDEX_W; bit_index++) begin
-        counter[bit_index] = hash_q.index[row][bit_index] && (4'(bit_index) < hash_k);
-      end
-    end
-
-    assign counter_byte = {2'b00, counter} << hash_lane;
-    assign group = counter_byte[INDEX_W+1:LINE_OFF_W];
-    assign group_line = hash_base + (LA_W - 2)'(group);
+    assign group_line = hash_q.base + (LA_W - 2)'(hash_q.group[row]);
     assign group_slice = slice_of({group_line, 2'b00});
     assign magnitude = {1'b0, hash_q.bytes};
 
@@ -272,9 +276,8 @@ module frb_sketch
         queue_push_data[row].incr   = '0;
       end else begin
         queue_push_data[row].la     = {group_line, SLICE_W'(row) ^ group_slice};
-        queue_push_data[row].offset = counter_byte[LINE_OFF_W-1:0];
-        queue_push_data[row].incr   = (hash_count_sketch && hash_q.negate[row]) ?
-            -magnitude : magnitude;
+        queue_push_data[row].offset = hash_q.offset[row];
+        queue_push_data[row].incr   = hash_q.negate[row] ? -magnitude : magnitude;
       end
     end
 
