@@ -437,13 +437,108 @@ Row r of a bank always lies in slice r: counter c of every row is in the same
 aligned 256-byte group, and row r takes the line of the group that maps to
 slice r. Every digest thus loads the four slices alike, whatever the flow mix.
 
-At a swap, the active slot becomes RETIRING and an EPOCH marker goes through
-every slice's sketch queue and tag pipeline behind the epoch's last update.
-Once the marker has passed T2 in a slice, every older update there has been
-applied or parked ahead of any later op on its line, and the slice's walker
-may start the retire. The retire is a CLEAN_INVALIDATE by range over the bank.
-Clearing, a ZERO by range, happens when a slot is armed, so a retired epoch's
-counters stay in memory at their own base.
+``frb_sketch`` holds the digest pipeline and the four queues,
+``frb_sketch_hash`` the active seeds and the hash trees, and
+``frb_sketch_slots`` the registers, the slot states, the seed RAM and the two
+maintenance origins.
+
+Pipeline
+--------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 86
+
+   * - Stage
+     - Work
+   * - Input
+     - The digest register. Its epoch is compared with ``SKETCH_EPOCH`` in
+       16-bit serial arithmetic, and the digest is dropped, moved on, or held
+       for a swap.
+   * - Hash
+     - Four 12-bit H3 trees (an AND and five XOR levels for each bit) and four
+       sign parities from the active seed flops. The counter is masked to K
+       bits and shifted by the lane width into a group number and a byte
+       offset, and the slot's base is copied along, so the next stage needs no
+       slot multiplexer.
+   * - Place
+     - The group's first line is the base plus the group (a 32-bit add), its
+       slice is the XOR fold of that line, and row r takes the line
+       ``LA0 | (r ^ s)``. A count-sketch increment is negated here. The four
+       updates are pushed into the four queues together.
+   * - Queue
+     - Four entries a slice of 59 bits (line, offset, increment, marker,
+       bank). The head drives the slice's sketch channel, and its partition
+       and mode are taken from the bank's slot, whose configuration cannot
+       change before the slot is IDLE again.
+
+A digest or a marker leaves the input stage only when every queue has room for
+it and for the entry in the hash stage, so the hash stage never stalls. With
+slices that take an update every cycle, each queue holds one entry and the
+engine takes one digest a cycle (``sketch_rate``). ``dig_tready`` depends only
+on flops and on ``top_skt_en``, never on ``dig_tdata`` or on a slice's ready.
+
+A SKETCH op carries the bank in ``rd_tag[0]``. An EPOCH marker carries the
+retiring bank in ``rd_tag[0]`` and has ``wr_tag[0]`` set, so the engine tells
+marker acknowledgements apart without counting the update acknowledgements.
+
+Seed RAM
+--------
+
+The configuration words that software writes through ``SLOT_DATA`` sit in one
+64 x 64 register file (``frb_ram_1r1w``, which maps it onto one
+``fakeregfile_64x64``). Row ``{slot, WORD[5:1]}`` holds two words, the odd
+word in the upper half, and a write uses the byte strobes as the bit mask, so
+no read is needed. ``BASE_LO``, ``BASE_HI`` and ``GEOMETRY`` are kept in flops
+for both slots. A ``SLOT_DATA`` read of a seed or H3 word takes one wait state
+for the RAM, or more while a swap is loading seeds. Every other access is
+answered in its first cycle.
+
+Swap sequence
+-------------
+
+#. A digest that is newer than ``SKETCH_EPOCH``, or current while no slot is
+   ACTIVE, stops in the input register. ``dig_tready`` is low from the next
+   cycle, and ``SWAP_WAIT`` is set while slot ``NEXT`` is not READY.
+#. When slot ``NEXT`` is READY, the ACTIVE slot becomes RETIRING and asks for
+   a marker, slot ``NEXT`` becomes ACTIVE, ``NEXT`` toggles and
+   ``SKETCH_EPOCH`` takes the digest's epoch, all in one cycle.
+#. The marker enters the hash stage ahead of any digest, so it reaches every
+   queue behind the last update of the old epoch. Meanwhile the 32 RAM rows
+   of the new slot are read into the seed flops, one a cycle, which holds the
+   digest for 34 cycles.
+#. The held digest then goes on as a current one.
+#. A slice acknowledges the marker once it has passed T2, so every older
+   update there has been applied or parked ahead of any later op on its line.
+   When all four slices have acknowledged it, the retire
+   (CLEAN_INVALIDATE by range in the slot's partition) is handed to the
+   maintenance controller on the slot's origin, and the slot becomes IDLE
+   with its done pulse.
+
+``SLOT_CMD`` RETIRE follows steps 3 and 5 for the ACTIVE slot. ARM copies the
+partition's mode into the slot, hands a ZERO by range over the bank to the
+same origin and leaves the slot CLEARING until the done pulse. The range of a
+bank is ``[B/64, B/64 + 4 * L * 2^K / 64)`` in lines.
+
+Note that the digest that starts a swap completes its handshake before it
+waits, where *Fribourg-LLC interface*, section Digests, has it wait at the
+port with ``dig_tready`` low. Deciding at the port would put the 16-bit epoch
+compare on a path from ``dig_tdata`` to ``dig_tready``, and the port delays of
+the constraints leave no time for it. No later digest passes the held one,
+``SWAP_WAIT`` reads as specified, and a held digest is dropped and counted
+when you clear ``ENABLE``.
+
+Counter address in software
+---------------------------
+
+``frb_sketch_counter_addr()`` in ``sw/frb_regs.h`` must give the address
+that the engine sends. For base B, lane width L bytes, row r and counter c it
+computes ``g = (c * L) >> 6`` and ``o = (c * L) & 63``, then the group's first
+line ``LA0 = (B >> 6) + 4 * g`` and its slice s as the XOR of the seventeen
+2-bit groups of ``LA0``, and returns ``((LA0 | (r ^ s)) << 6) + o``. The slice
+is taken from ``LA0``, not from the final line, and the OR is exact because
+``LA0`` has its two low bits clear for a base aligned to 256 bytes. The
+arithmetic must be done in 64 bits, because ``LA0 << 6`` needs 40.
 
 Stash engine
 ============
@@ -641,8 +736,9 @@ from the structures that this document names:
      - 4,100
    * - Ingress units, 2 x (line image, AW, AR and W skid buffers)
      - 2,050
-   * - Sketch engine, active H3 matrices and sign seeds, epoch control
-     - 1,750
+   * - Sketch engine, active H3 matrices and sign seeds (1,664), input and
+       hash stages, slots and registers
+     - 1,990
    * - Registers and event counters
      - 700
    * - Memory interface skid buffers
@@ -654,14 +750,15 @@ from the structures that this document names:
    * - Crossbar response arbiters
      - 50
    * - Shared units, block total
-     - 9,900
+     - 10,140
    * - Shared units, per slice
-     - 2,475
+     - 2,535
    * - Slice with its share of the shared units
-     - 12,325
+     - 12,385
 
-The per-slice sketch queues are counted once, in the slice. The estimate is
-about 325 flops a slice over the limit. The candidate cuts are the read-slot
+The per-slice sketch queues are counted once, in the slice. They sit in the
+sketch engine and take 242 flops a slice (four entries of 59 bits and their
+pointers). The estimate is about 385 flops a slice over the limit. The candidate cuts are the read-slot
 fields used only when R is sent, which can move into the slot RAM, single-entry
 skid buffers on W, and the active H3 matrices, which can be read from a RAM
 instead of flops.

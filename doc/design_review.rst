@@ -140,7 +140,10 @@ Every named test is run by ``make test``.
      - Row r of a bank always lies in slice r, so every digest sends one
        update to each slice.
      - ``dv/top``: throughput for uniform and Zipf 1.1 mixes, alone and with
-       the stash stream at full rate. Not yet covered.
+       the stash stream at full rate. Not yet covered. The sketch unit tests
+       (``sketch_modes`` and the others of ``dv/unit/sketch``) and the engine
+       checker check that row r goes to slice r, and ``sketch_rate`` that the
+       engine takes one digest a cycle when the slices do not hold it back.
    * - 12
      - Eight write-back entries held about 105 cycles each drain 0.076 lines a
        cycle a slice. A retire of 256 dirty lines a slice stalls T2 on every
@@ -277,7 +280,9 @@ Every named test is run by ``make test``.
        unsigned saturating partition, whose negative increments would clamp
        at zero.
      - ``dv/top``: directed sketch updates and atomic adds with mixed-sign
-       increments in every lane mode. Not yet covered.
+       increments in every lane mode. Not yet covered. The ARM refusal of a
+       count-sketch slot on an unsigned saturating partition is checked by
+       ``sketch_regs``.
    * - R4
      - While a fully dirty bank retires, each freed write-back entry lets one
        CLEAN_INVALIDATE through, the walker's next op is cancelled and the op

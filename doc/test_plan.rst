@@ -87,6 +87,50 @@ comes back intact. ``tb_regs`` drives the register block through APB with
 random event pulses and checks reset values, strobes, refusals, counters and
 the interrupt.
 
+``tb_sketch`` drives the sketch engine's register window with the handshake of
+the register block, stands in for the four slices (random backpressure,
+acknowledgements after a random delay, in order) and for the maintenance
+controller (one command at a time in arrival order, done after a set delay).
+A reference class written from *Fribourg-LLC interface* computes the H3 hash,
+the sign and the counter address of section Banks and rows for every accepted
+digest, tracks the slot states, and predicts drops, swaps and EPOCH markers.
+Every op on every slice channel is compared with it, every clear and retire
+command is checked for its op, partition and line range, and a retire must
+come only after all four markers of its slot are acknowledged. Drop,
+``SLOT_READY`` and ``SLOT_IDLE`` pulses are counted against the model.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Case
+   * - ``sketch_regs``
+     - Reset values, unmapped addresses, strobes, ``WORD`` stepping on every
+       access, reserved words, K outside 6 to 12, wait states on RAM words,
+       every ARM and RETIRE refusal, ``SKETCH_EPOCH`` written while enabled, a
+       bank that ends exactly at 2^40
+   * - ``sketch_modes``, ``sketch_modes_backpressure``
+     - 42 epochs: count-min and count-sketch in every lane width with every K
+       from 6 to 12, add modes in turn, back to back so digests meet every
+       swap; the second run with slice backpressure, slow acknowledgements and
+       gaps in the stream
+   * - ``sketch_swap_wait``
+     - A swap held with ``SWAP_WAIT`` while slot ``NEXT`` is IDLE, dropped when
+       ``ENABLE`` is cleared, then a held swap released by arming the slot
+   * - ``sketch_swap_clear``
+     - Slow maintenance, so swaps wait for clears and retires run behind them
+       while the new bank takes updates
+   * - ``sketch_drops``
+     - Digests while disabled, late digests, epochs across the 16-bit wrap
+   * - ``sketch_rate``
+     - No backpressure: one digest accepted every cycle over 2,000 cycles
+   * - ``sketch_reset``
+     - Reset in mid-stream, quiet outputs during reset, then slots armed with
+       the seeds left in the RAM
+   * - ``sketch_random``
+     - Random geometry, late digests, backpressure and arming delays
+
 Bound checkers
 --------------
 
@@ -96,6 +140,14 @@ line, one way per line, victims inside the allowed ways, no fill read while
 the write-back buffer holds the line, no op taken during the reset walk, no
 cancelled replay, stable requests at the memory port and quiet outputs during
 reset and the walk.
+
+``frb_sketch_chk`` adds 14 assertion statements for the sketch engine, some
+repeated for each slice or slot. They hold flits and maintenance commands
+stable until taken, keep row r in slice r, allow one command an origin, send
+no update of a bank after its EPOCH marker until the slot is armed again, hand
+over a retire only after every marker of its slot is acknowledged, keep
+``dig_tready`` low before the walk ends and while a swap waits, and let only a
+``SLOT_DATA`` read wait.
 
 Start state, watchdogs and verdict
 ----------------------------------

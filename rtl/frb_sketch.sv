@@ -54,9 +54,10 @@ module frb_sketch
   localparam int GROUP_W = 8;
   localparam int LOAD_W = 64;
   localparam int ROW_ADDR_W = 5;
-  // One update a cycle needs a queue entry for the one in flight, one for the
-  // hashed digest and one for the digest being hashed
-  localparam int QUEUE_DEPTH = 3;
+  // One update a cycle needs three entries (the one leaving, the hashed digest
+  // and the digest being hashed). The queue store is a power of two anyway, so
+  // the fourth entry costs nothing and absorbs a one-cycle slice stall.
+  localparam int QUEUE_DEPTH = 4;
   localparam int QUEUE_CW = $clog2(QUEUE_DEPTH + 1);
 
   typedef struct packed {
