@@ -552,6 +552,7 @@ module tb_sketch;
     longint unsigned end_la;
     mnt_job_t job;
     cmd = mnt_cmd[slot];
+    // The end field has 34 bits, so a bank that ends at 2^40 gives 0 (a known issue)
     start_la = model.base(slot) >> 6;
     end_la = (start_la + ((4 * model.lane_bytes(slot)) << model.k(slot)) / 64)
         & ((64'd1 << LA_W) - 1);
