@@ -28,11 +28,11 @@ module frb_sketch
     input  logic       [1:0] mnt_skt_cmd_done,
 
     // Register window 0x080 to 0x0BF
-    input  logic                  regs_skt_acc_valid,
-    input  reg_acc_t              regs_skt_acc,
-    output logic                  skt_regs_acc_ready,
-    output logic [APB_DATA_W-1:0] skt_regs_acc_rdata,
-    output logic                  skt_regs_acc_err,
+    input  logic                      regs_skt_acc_valid,
+    input  reg_acc_t                  regs_skt_acc,
+    output logic                      skt_regs_acc_ready,
+    output logic     [APB_DATA_W-1:0] skt_regs_acc_rdata,
+    output logic                      skt_regs_acc_err,
 
     // Partition configuration
     input logic       [NUM_PARTS-1:0][NUM_WAYS-1:0] regs_skt_way_mask,
@@ -63,7 +63,7 @@ module frb_sketch
   typedef struct packed {
     logic [EPOCH_W-1:0] epoch;
     logic [BYTES_W-1:0] bytes;
-    logic [FLOW_W-1:0]  flow;
+    logic [FLOW_W-1:0] flow;
   } digest_t;
 
   // The bank's base rides along, so the placement stage needs no slot mux
@@ -86,54 +86,54 @@ module frb_sketch
   } update_t;
 
   // Slot control to the pipeline
-  logic                                         slot_pipe_enable;
-  logic        [        EPOCH_W-1:0]            slot_pipe_epoch;
-  logic                                         slot_pipe_active_valid;
-  logic                                         slot_pipe_active_slot;
-  logic                                         slot_pipe_next_ready;
-  logic                                         slot_pipe_loading;
-  logic        [      NUM_SLOTS-1:0]            slot_pipe_marker_req;
-  sketch_cfg_t [      NUM_SLOTS-1:0]            slot_pipe_cfg;
-  logic        [      NUM_SLOTS-1:0]            pipe_slot_marker_take;
-  logic                                         pipe_slot_swap_go;
-  logic                                         pipe_slot_swap_wait;
-  logic        [      NUM_SLOTS-1:0][ROWS-1:0]  pipe_slot_marker_ack;
-  logic                                         slot_hash_load_valid;
-  logic        [     ROW_ADDR_W-1:0]            slot_hash_load_row;
-  logic        [         LOAD_W-1:0]            slot_hash_load_data;
-  logic        [           ROWS-1:0][INDEX_W-1:0] hash_pipe_index;
-  logic        [           ROWS-1:0]            hash_pipe_negate;
+  logic                                       slot_pipe_enable;
+  logic        [   EPOCH_W-1:0]               slot_pipe_epoch;
+  logic                                       slot_pipe_active_valid;
+  logic                                       slot_pipe_active_slot;
+  logic                                       slot_pipe_next_ready;
+  logic                                       slot_pipe_loading;
+  logic        [ NUM_SLOTS-1:0]               slot_pipe_marker_req;
+  sketch_cfg_t [ NUM_SLOTS-1:0]               slot_pipe_cfg;
+  logic        [ NUM_SLOTS-1:0]               pipe_slot_marker_take;
+  logic                                       pipe_slot_swap_go;
+  logic                                       pipe_slot_swap_wait;
+  logic        [ NUM_SLOTS-1:0][    ROWS-1:0] pipe_slot_marker_ack;
+  logic                                       slot_hash_load_valid;
+  logic        [ROW_ADDR_W-1:0]               slot_hash_load_row;
+  logic        [    LOAD_W-1:0]               slot_hash_load_data;
+  logic        [      ROWS-1:0][ INDEX_W-1:0] hash_pipe_index;
+  logic        [      ROWS-1:0]               hash_pipe_negate;
 
   // Input stage
-  logic                                         in_valid_q;
-  digest_t                                      in_digest_q;
-  logic        [        EPOCH_W-1:0]            in_delta;
-  logic                                         in_drop;
-  logic                                         in_start;
-  logic                                         in_advance;
-  logic                                         room;
-  logic                                         marker_go;
-  logic                                         marker_bank;
+  logic                                       in_valid_q;
+  digest_t                                    in_digest_q;
+  logic        [   EPOCH_W-1:0]               in_delta;
+  logic                                       in_drop;
+  logic                                       in_start;
+  logic                                       in_advance;
+  logic                                       room;
+  logic                                       marker_go;
+  logic                                       marker_bank;
 
   // Hash stage
-  logic                                         hash_valid_q;
-  hashed_t                                      hash_q;
-  hashed_t                                      hash_next;
-  logic        [       ADDR_W-9:0]              active_base;
-  logic        [                3:0]            active_k;
-  lane_w_e                                      active_lane;
-  logic                                         active_count_sketch;
-  logic        [           ROWS-1:0][INDEX_W-1:0] active_counter;
-  logic        [           ROWS-1:0][INDEX_W+1:0] active_counter_byte;
+  logic                                       hash_valid_q;
+  hashed_t                                    hash_q;
+  hashed_t                                    hash_next;
+  logic        [    ADDR_W-9:0]               active_base;
+  logic        [           3:0]               active_k;
+  lane_w_e                                    active_lane;
+  logic                                       active_count_sketch;
+  logic        [      ROWS-1:0][ INDEX_W-1:0] active_counter;
+  logic        [      ROWS-1:0][ INDEX_W+1:0] active_counter_byte;
 
   // Queues
-  update_t     [           ROWS-1:0]            queue_push_data;
+  update_t     [      ROWS-1:0]               queue_push_data;
   /* verilator lint_off UNUSEDSIGNAL */  // the room check above makes every push land; the checker reads it
-  logic        [           ROWS-1:0]            queue_push_ready;
+  logic        [      ROWS-1:0]               queue_push_ready;
   /* verilator lint_on UNUSEDSIGNAL */
-  update_t     [           ROWS-1:0]            queue_head;
-  logic        [           ROWS-1:0][QUEUE_CW-1:0] queue_count;
-  logic        [           ROWS-1:0]            queue_room;
+  update_t     [      ROWS-1:0]               queue_head;
+  logic        [      ROWS-1:0][QUEUE_CW-1:0] queue_count;
+  logic        [      ROWS-1:0]               queue_room;
 
   frb_sketch_slots u_slots (
       .clk                   (clk),
@@ -181,9 +181,8 @@ module frb_sketch
 
   // Classify the digest in the input register by serial epoch arithmetic
   assign in_delta = in_digest_q.epoch - slot_pipe_epoch;
-  assign in_drop = in_valid_q && (!slot_pipe_enable || in_delta[EPOCH_W-1]);
-  assign in_start = in_valid_q && !in_drop
-      && ((in_delta != '0) || !slot_pipe_active_valid);
+  assign in_drop  = in_valid_q && (!slot_pipe_enable || in_delta[EPOCH_W-1]);
+  assign in_start = in_valid_q && !in_drop && ((in_delta != '0) || !slot_pipe_active_valid);
 
   // Count the hashed digest against every queue, so the hash stage never stalls
   for (genvar row = 0; row < ROWS; row++) begin : g_room
@@ -237,7 +236,7 @@ module frb_sketch
             && (4'(bit_index) < active_k);
       end
       active_counter_byte[row] = {2'b00, active_counter[row]} << active_lane;
-      hash_next.group[row]  = active_counter_byte[row][INDEX_W+1:LINE_OFF_W];
+      hash_next.group[row] = active_counter_byte[row][INDEX_W+1:LINE_OFF_W];
       hash_next.offset[row] = active_counter_byte[row][LINE_OFF_W-1:0];
       hash_next.negate[row] = hash_pipe_negate[row] && active_count_sketch;
     end
@@ -264,9 +263,9 @@ module frb_sketch
     logic [SLICE_W-1:0] group_slice;
     logic [ INCR_W-1:0] magnitude;
 
-    assign group_line = hash_q.base + (LA_W - 2)'(hash_q.group[row]);
+    assign group_line  = hash_q.base + (LA_W - 2)'(hash_q.group[row]);
     assign group_slice = slice_of({group_line, 2'b00});
-    assign magnitude = {1'b0, hash_q.bytes};
+    assign magnitude   = {1'b0, hash_q.bytes};
 
     always_comb begin
       queue_push_data[row].marker = hash_q.marker;
@@ -306,11 +305,11 @@ module frb_sketch
     assign head_mode = slot_pipe_cfg[queue_head[row].bank].mode;
 
     always_comb begin
-      head_arg        = '0;
-      head_arg.bank   = queue_head[row].bank;
-      head_arg.mode   = head_mode;
-      head_arg.offset = queue_head[row].offset;
-      head_arg.incr   = queue_head[row].incr;
+      head_arg                         = '0;
+      head_arg.bank                    = queue_head[row].bank;
+      head_arg.mode                    = head_mode;
+      head_arg.offset                  = queue_head[row].offset;
+      head_arg.incr                    = queue_head[row].incr;
 
       skt_slc_req_flit[row]            = '0;
       skt_slc_req_flit[row].hdr.kind   = queue_head[row].marker ? OP_EPOCH : OP_SKETCH;

@@ -17,9 +17,9 @@ module frb_sketch_hash
     input logic [    LOAD_W-1:0] slot_hash_load_data,
 
     // Flow of the digest leaving the input stage
-    input  logic [FLOW_W-1:0]               pipe_hash_flow,
+    input  logic [FLOW_W-1:0]              pipe_hash_flow,
     output logic [  ROWS-1:0][INDEX_W-1:0] hash_pipe_index,
-    output logic [  ROWS-1:0]               hash_pipe_negate
+    output logic [  ROWS-1:0]              hash_pipe_negate
 );
 
   localparam int MATRIX_W = FLOW_W * INDEX_W;
@@ -30,7 +30,7 @@ module frb_sketch_hash
   localparam int MATRIX_FIRST_ROW = 8;
 
   logic [MATRIX_SEGMENTS-1:0][LOAD_W-1:0] matrix_q;
-  logic [  SEED_SEGMENTS-1:0][LOAD_W-1:0] seed_q;
+  logic [SEED_SEGMENTS-1:0][LOAD_W-1:0] seed_q;
   logic [ROWS-1:0][FLOW_W-1:0][INDEX_W-1:0] matrix;
   logic [ROWS-1:0][FLOW_W-1:0] seed;
 

@@ -12,11 +12,11 @@ module frb_sketch_slots
     input logic rst_n,
 
     // Register window
-    input  logic                  regs_skt_acc_valid,
-    input  reg_acc_t              regs_skt_acc,
-    output logic                  skt_regs_acc_ready,
-    output logic [APB_DATA_W-1:0] skt_regs_acc_rdata,
-    output logic                  skt_regs_acc_err,
+    input  logic                      regs_skt_acc_valid,
+    input  reg_acc_t                  regs_skt_acc,
+    output logic                      skt_regs_acc_ready,
+    output logic     [APB_DATA_W-1:0] skt_regs_acc_rdata,
+    output logic                      skt_regs_acc_err,
 
     // Partition configuration
     input logic       [NUM_PARTS-1:0][NUM_WAYS-1:0] regs_skt_way_mask,
@@ -29,18 +29,18 @@ module frb_sketch_slots
     input  logic       [NUM_SLOTS-1:0] mnt_skt_cmd_done,
 
     // Engine state for the digest pipeline
-    output logic                                 slot_pipe_enable,
-    output logic        [  EPOCH_W-1:0]          slot_pipe_epoch,
-    output logic                                 slot_pipe_active_valid,
-    output logic                                 slot_pipe_active_slot,
-    output logic                                 slot_pipe_next_ready,
-    output logic                                 slot_pipe_loading,
-    output logic        [NUM_SLOTS-1:0]          slot_pipe_marker_req,
-    output sketch_cfg_t [NUM_SLOTS-1:0]          slot_pipe_cfg,
-    input  logic        [NUM_SLOTS-1:0]          pipe_slot_marker_take,
-    input  logic                                 pipe_slot_swap_go,
-    input  logic        [  EPOCH_W-1:0]          pipe_slot_swap_epoch,
-    input  logic                                 pipe_slot_swap_wait,
+    output logic                                        slot_pipe_enable,
+    output logic        [  EPOCH_W-1:0]                 slot_pipe_epoch,
+    output logic                                        slot_pipe_active_valid,
+    output logic                                        slot_pipe_active_slot,
+    output logic                                        slot_pipe_next_ready,
+    output logic                                        slot_pipe_loading,
+    output logic        [NUM_SLOTS-1:0]                 slot_pipe_marker_req,
+    output sketch_cfg_t [NUM_SLOTS-1:0]                 slot_pipe_cfg,
+    input  logic        [NUM_SLOTS-1:0]                 pipe_slot_marker_take,
+    input  logic                                        pipe_slot_swap_go,
+    input  logic        [  EPOCH_W-1:0]                 pipe_slot_swap_epoch,
+    input  logic                                        pipe_slot_swap_wait,
     input  logic        [NUM_SLOTS-1:0][NUM_SLICES-1:0] pipe_slot_marker_ack,
 
     // Seed load into the hash flops
@@ -110,62 +110,62 @@ module frb_sketch_slots
   } slot_cmd_e;
 
   // Control state
-  logic                                    enable_q;
-  logic        [  EPOCH_W-1:0]             epoch_q;
-  logic                                    next_q;
-  logic                                    index_slot_q;
-  logic        [   WORD_W-1:0]             index_word_q;
-  sketch_cfg_t [NUM_SLOTS-1:0]             cfg_q;
-  slot_state_e [NUM_SLOTS-1:0]             state_q;
-  slot_phase_e [NUM_SLOTS-1:0]             phase_q;
-  logic        [NUM_SLOTS-1:0][NUM_SLICES-1:0] marker_ack_q;
-  logic        [NUM_SLOTS-1:0]             marker_req_q;
-  logic                                    load_q;
-  logic                                    load_slot_q;
-  logic        [ROW_ADDR_W-1:0]            load_row_q;
-  logic                                    capture_q;
-  logic        [ROW_ADDR_W-1:0]            capture_row_q;
-  logic                                    data_read_q;
-  logic                                    slot_idle_q;
-  logic                                    slot_ready_q;
+  logic                                         enable_q;
+  logic        [   EPOCH_W-1:0]                 epoch_q;
+  logic                                         next_q;
+  logic                                         index_slot_q;
+  logic        [    WORD_W-1:0]                 index_word_q;
+  sketch_cfg_t [ NUM_SLOTS-1:0]                 cfg_q;
+  slot_state_e [ NUM_SLOTS-1:0]                 state_q;
+  slot_phase_e [ NUM_SLOTS-1:0]                 phase_q;
+  logic        [ NUM_SLOTS-1:0][NUM_SLICES-1:0] marker_ack_q;
+  logic        [ NUM_SLOTS-1:0]                 marker_req_q;
+  logic                                         load_q;
+  logic                                         load_slot_q;
+  logic        [ROW_ADDR_W-1:0]                 load_row_q;
+  logic                                         capture_q;
+  logic        [ROW_ADDR_W-1:0]                 capture_row_q;
+  logic                                         data_read_q;
+  logic                                         slot_idle_q;
+  logic                                         slot_ready_q;
 
   // Access decode
-  reg_sel_e                                sel;
-  word_kind_e                              word_kind;
-  logic        [APB_DATA_W-1:0]            byte_mask;
-  logic        [APB_DATA_W-1:0]            old_value;
-  logic        [APB_DATA_W-1:0]            merged;
-  logic        [APB_DATA_W-1:0]            read_value;
-  logic        [APB_DATA_W-1:0]            data_value;
-  logic                                    write;
-  logic                                    refused;
-  logic                                    write_ok;
-  logic                                    access_done;
-  logic                                    data_slot;
-  logic                                    data_read_issue;
-  slot_cmd_e                               cmd;
-  logic                                    cmd_slot;
-  logic                                    arm_ok;
-  logic                                    retire_ok;
-  logic                                    bank_fits;
-  part_mode_t                              arm_mode;
-  logic        [BASE_W:0]                  bank_end;
-  logic        [NUM_SLOTS-1:0]             arm_go;
-  logic        [NUM_SLOTS-1:0]             retire_go;
+  reg_sel_e                                     sel;
+  word_kind_e                                   word_kind;
+  logic        [APB_DATA_W-1:0]                 byte_mask;
+  logic        [APB_DATA_W-1:0]                 old_value;
+  logic        [APB_DATA_W-1:0]                 merged;
+  logic        [APB_DATA_W-1:0]                 read_value;
+  logic        [APB_DATA_W-1:0]                 data_value;
+  logic                                         write;
+  logic                                         refused;
+  logic                                         write_ok;
+  logic                                         access_done;
+  logic                                         data_slot;
+  logic                                         data_read_issue;
+  slot_cmd_e                                    cmd;
+  logic                                         cmd_slot;
+  logic                                         arm_ok;
+  logic                                         retire_ok;
+  logic                                         bank_fits;
+  part_mode_t                                   arm_mode;
+  logic        [      BASE_W:0]                 bank_end;
+  logic        [ NUM_SLOTS-1:0]                 arm_go;
+  logic        [ NUM_SLOTS-1:0]                 retire_go;
 
   // RAM ports
-  logic                                    ram_re;
-  logic        [   RAM_AW-1:0]             ram_raddr;
-  logic        [   LOAD_W-1:0]             ram_rdata;
-  logic                                    ram_we;
-  logic        [   RAM_AW-1:0]             ram_waddr;
-  logic        [   LOAD_W-1:0]             ram_wdata;
-  logic        [   LOAD_W-1:0]             ram_wmask;
+  logic                                         ram_re;
+  logic        [    RAM_AW-1:0]                 ram_raddr;
+  logic        [    LOAD_W-1:0]                 ram_rdata;
+  logic                                         ram_we;
+  logic        [    RAM_AW-1:0]                 ram_waddr;
+  logic        [    LOAD_W-1:0]                 ram_wdata;
+  logic        [    LOAD_W-1:0]                 ram_wmask;
 
   // Slot summary
-  logic        [NUM_SLOTS-1:0]             is_active;
-  logic        [NUM_SLOTS-1:0]             to_idle;
-  logic        [NUM_SLOTS-1:0]             to_ready;
+  logic        [ NUM_SLOTS-1:0]                 is_active;
+  logic        [ NUM_SLOTS-1:0]                 to_idle;
+  logic        [ NUM_SLOTS-1:0]                 to_ready;
 
   // Decode the register and the configuration word
   always_comb begin
@@ -212,8 +212,8 @@ module frb_sketch_slots
         data_value[17:16] = cfg_q[data_slot].mode.lane_w;
         data_value[19:18] = cfg_q[data_slot].mode.add_mode;
       end
-      WORD_RAM: data_value = index_word_q[0] ? ram_rdata[63:32] : ram_rdata[31:0];
-      default: data_value = '0;
+      WORD_RAM:     data_value = index_word_q[0] ? ram_rdata[63:32] : ram_rdata[31:0];
+      default:      data_value = '0;
     endcase
   end
 
@@ -221,7 +221,7 @@ module frb_sketch_slots
   always_comb begin
     old_value = '0;
     case (sel)
-      SEL_CTRL: old_value = {31'h0, enable_q};
+      SEL_CTRL:  old_value = {31'h0, enable_q};
       SEL_EPOCH: old_value = {16'h0, epoch_q};
       SEL_STATUS: begin
         old_value[2:0] = state_q[0];
@@ -233,8 +233,8 @@ module frb_sketch_slots
         old_value[5:0] = index_word_q;
         old_value[8]   = index_slot_q;
       end
-      SEL_DATA: old_value = data_value;
-      default: old_value = '0;
+      SEL_DATA:  old_value = data_value;
+      default:   old_value = '0;
     endcase
   end
 
@@ -243,7 +243,7 @@ module frb_sketch_slots
   end
 
   assign merged = (old_value & ~byte_mask) | (regs_skt_acc.wdata & byte_mask);
-  assign write  = regs_skt_acc.write;
+  assign write = regs_skt_acc.write;
 
   // Check ARM and RETIRE against the slot and its partition
   assign cmd = slot_cmd_e'(merged[1:0]);
@@ -421,7 +421,7 @@ module frb_sketch_slots
     logic cmd_fire;
     logic done;
 
-    assign swap_in  = pipe_slot_swap_go && (next_q == 1'(slot));
+    assign swap_in = pipe_slot_swap_go && (next_q == 1'(slot));
     assign swap_out = pipe_slot_swap_go && (state_q[slot] == ST_ACTIVE);
     assign cmd_fire = skt_mnt_cmd_valid[slot] && mnt_skt_cmd_ready[slot];
     assign done = mnt_skt_cmd_done[slot]
@@ -504,8 +504,8 @@ module frb_sketch_slots
     end
   end
 
-  assign skt_regs_slot_idle  = slot_idle_q;
-  assign skt_regs_slot_ready = slot_ready_q;
+  assign skt_regs_slot_idle     = slot_idle_q;
+  assign skt_regs_slot_ready    = slot_ready_q;
 
   // Report the engine state to the pipeline
   assign slot_pipe_enable       = enable_q;

@@ -6,40 +6,40 @@
 module frb_sketch_chk
   import frb_pkg::*;
 (
-    input logic                                   clk,
-    input logic                                   rst_n,
-    input logic                                   top_skt_en,
-    input logic                                   dig_tready,
-    input logic       [   NUM_SLICES-1:0]         skt_slc_req_valid,
-    input logic       [   NUM_SLICES-1:0]         slc_skt_req_ready,
-    input req_flit_t  [   NUM_SLICES-1:0]         skt_slc_req_flit,
-    input logic       [   NUM_SLICES-1:0]         slc_skt_rsp_valid,
-    input rsp_t       [   NUM_SLICES-1:0]         slc_skt_rsp,
-    input logic       [              1:0]         skt_mnt_cmd_valid,
-    input logic       [              1:0]         mnt_skt_cmd_ready,
-    input maint_cmd_t [              1:0]         skt_mnt_cmd,
-    input logic       [              1:0]         mnt_skt_cmd_done,
-    input logic                                   regs_skt_acc_valid,
-    input logic                                   acc_write,
-    input logic       [   APB_ADDR_W-3:0]         acc_word,
-    input logic                                   skt_regs_acc_ready,
-    input logic       [   APB_DATA_W-1:0]         skt_regs_acc_rdata,
-    input logic                                   skt_regs_acc_err,
-    input logic                                   hash_valid_q,
-    input logic       [   NUM_SLICES-1:0]         queue_push_ready,
-    input logic                                   pipe_slot_swap_wait,
-    input logic       [              1:0][2:0]    slot_state
+    input logic                             clk,
+    input logic                             rst_n,
+    input logic                             top_skt_en,
+    input logic                             dig_tready,
+    input logic       [NUM_SLICES-1:0]      skt_slc_req_valid,
+    input logic       [NUM_SLICES-1:0]      slc_skt_req_ready,
+    input req_flit_t  [NUM_SLICES-1:0]      skt_slc_req_flit,
+    input logic       [NUM_SLICES-1:0]      slc_skt_rsp_valid,
+    input rsp_t       [NUM_SLICES-1:0]      slc_skt_rsp,
+    input logic       [           1:0]      skt_mnt_cmd_valid,
+    input logic       [           1:0]      mnt_skt_cmd_ready,
+    input maint_cmd_t [           1:0]      skt_mnt_cmd,
+    input logic       [           1:0]      mnt_skt_cmd_done,
+    input logic                             regs_skt_acc_valid,
+    input logic                             acc_write,
+    input logic       [APB_ADDR_W-3:0]      acc_word,
+    input logic                             skt_regs_acc_ready,
+    input logic       [APB_DATA_W-1:0]      skt_regs_acc_rdata,
+    input logic                             skt_regs_acc_err,
+    input logic                             hash_valid_q,
+    input logic       [NUM_SLICES-1:0]      queue_push_ready,
+    input logic                             pipe_slot_swap_wait,
+    input logic       [           1:0][2:0] slot_state
 );
 
   localparam logic [2:0] ST_CLEARING = 3'd1;
   localparam logic [2:0] ST_ACTIVE = 3'd3;
   localparam int MARKER_CNT_W = 3;
 
-  logic [1:0]                                     mnt_busy_q;
-  logic [NUM_SLICES-1:0][1:0][MARKER_CNT_W-1:0]   markers_q;
-  logic [NUM_SLICES-1:0][1:0]                     closed_q;
-  logic [1:0]                                     mnt_fire;
-  logic [NUM_SLICES-1:0]                          req_fire;
+  logic [           1:0]                        mnt_busy_q;
+  logic [NUM_SLICES-1:0][1:0][MARKER_CNT_W-1:0] markers_q;
+  logic [NUM_SLICES-1:0][1:0]                   closed_q;
+  logic [           1:0]                        mnt_fire;
+  logic [NUM_SLICES-1:0]                        req_fire;
 
   assign mnt_fire = skt_mnt_cmd_valid & mnt_skt_cmd_ready;
   assign req_fire = skt_slc_req_valid & slc_skt_req_ready;
@@ -96,13 +96,17 @@ module frb_sketch_chk
     a_req_stable :
     assert property (@(posedge clk) disable iff (!rst_n)
       skt_slc_req_valid[slice] && !slc_skt_req_ready[slice] |=>
-        skt_slc_req_valid[slice] && $stable(skt_slc_req_flit[slice]));
+        skt_slc_req_valid[slice] && $stable(
+        skt_slc_req_flit[slice]
+    ));
 
     // Row r goes to slice r, one flit an op
     a_req_slice :
     assert property (@(posedge clk) disable iff (!rst_n)
       skt_slc_req_valid[slice] && (skt_slc_req_flit[slice].hdr.kind == OP_SKETCH) |->
-        slice_of(skt_slc_req_flit[slice].hdr.la) == SLICE_W'(slice));
+        slice_of(
+        skt_slc_req_flit[slice].hdr.la
+    ) == SLICE_W'(slice));
     a_req_kind :
     assert property (@(posedge clk) disable iff (!rst_n)
       skt_slc_req_valid[slice] |-> skt_slc_req_flit[slice].last
@@ -123,7 +127,9 @@ module frb_sketch_chk
     a_mnt_stable :
     assert property (@(posedge clk) disable iff (!rst_n)
       skt_mnt_cmd_valid[slot] && !mnt_skt_cmd_ready[slot] |=>
-        skt_mnt_cmd_valid[slot] && $stable(skt_mnt_cmd[slot]));
+        skt_mnt_cmd_valid[slot] && $stable(
+        skt_mnt_cmd[slot]
+    ));
     a_mnt_one_outstanding :
     assert property (@(posedge clk) disable iff (!rst_n)
       skt_mnt_cmd_valid[slot] |-> !mnt_busy_q[slot]);

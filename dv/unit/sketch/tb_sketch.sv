@@ -14,29 +14,29 @@ module tb_sketch;
   logic rst_n = 1'b0;
   always #1 clk = ~clk;
 
-  logic                                       top_skt_en;
-  logic                                       dig_tvalid;
-  logic                                       dig_tready;
-  logic       [          DIG_W-1:0]           dig_tdata;
-  logic       [     NUM_SLICES-1:0]           req_valid;
-  logic       [     NUM_SLICES-1:0]           req_ready;
-  req_flit_t  [     NUM_SLICES-1:0]           req_flit;
-  logic       [     NUM_SLICES-1:0]           rsp_valid;
-  rsp_t       [     NUM_SLICES-1:0]           rsp;
-  logic       [                1:0]           mnt_valid;
-  logic       [                1:0]           mnt_ready;
-  maint_cmd_t [                1:0]           mnt_cmd;
-  logic       [                1:0]           mnt_done;
-  logic                                       acc_valid;
-  reg_acc_t                                   acc;
-  logic                                       acc_ready;
-  logic       [     APB_DATA_W-1:0]           acc_rdata;
-  logic                                       acc_err;
-  logic       [      NUM_PARTS-1:0][NUM_WAYS-1:0] way_mask;
-  part_mode_t [      NUM_PARTS-1:0]           part_mode;
-  logic                                       digest_drop;
-  logic                                       slot_idle;
-  logic                                       slot_ready;
+  logic                                      top_skt_en;
+  logic                                      dig_tvalid;
+  logic                                      dig_tready;
+  logic       [     DIG_W-1:0]               dig_tdata;
+  logic       [NUM_SLICES-1:0]               req_valid;
+  logic       [NUM_SLICES-1:0]               req_ready;
+  req_flit_t  [NUM_SLICES-1:0]               req_flit;
+  logic       [NUM_SLICES-1:0]               rsp_valid;
+  rsp_t       [NUM_SLICES-1:0]               rsp;
+  logic       [           1:0]               mnt_valid;
+  logic       [           1:0]               mnt_ready;
+  maint_cmd_t [           1:0]               mnt_cmd;
+  logic       [           1:0]               mnt_done;
+  logic                                      acc_valid;
+  reg_acc_t                                  acc;
+  logic                                      acc_ready;
+  logic       [APB_DATA_W-1:0]               acc_rdata;
+  logic                                      acc_err;
+  logic       [ NUM_PARTS-1:0][NUM_WAYS-1:0] way_mask;
+  part_mode_t [ NUM_PARTS-1:0]               part_mode;
+  logic                                      digest_drop;
+  logic                                      slot_idle;
+  logic                                      slot_ready;
 
   frb_sketch u_dut (
       .clk                 (clk),
@@ -68,13 +68,13 @@ module tb_sketch;
 
   // Reference model of the slots, written from the specification
   class sketch_ref;
-    logic [31:0] words [2][64];
-    int          state [2];
-    part_mode_t  mode  [2];
-    int          next_slot;
-    int          markers_acked[2];
-    logic        enable;
-    logic [15:0] epoch;
+    logic       [31:0] words        [2] [64];
+    int                state        [2];
+    part_mode_t        mode         [2];
+    int                next_slot;
+    int                markers_acked[2];
+    logic              enable;
+    logic       [15:0] epoch;
 
     function new();
       for (int slot = 0; slot < 2; slot++) begin
@@ -127,7 +127,7 @@ module tb_sketch;
 
     function logic [11:0] row_hash(int slot, int row, logic [31:0] flow);
       logic [383:0] matrix;
-      logic [11:0] h;
+      logic [ 11:0] h;
       for (int w = 0; w < 12; w++) matrix[32*w+:32] = words[slot][16+12*row+w];
       h = 0;
       for (int i = 0; i < 32; i++) begin
@@ -149,13 +149,13 @@ module tb_sketch;
   endfunction
 
   typedef struct {
-    op_kind_e    kind;
+    op_kind_e        kind;
     longint unsigned la;
-    int          offset;
-    int          incr;
-    int          part;
-    part_mode_t  mode;
-    int          bank;
+    int              offset;
+    int              incr;
+    int              part;
+    part_mode_t      mode;
+    int              bank;
     longint unsigned digest;
   } exp_op_t;
 
@@ -170,38 +170,38 @@ module tb_sketch;
     longint              due;
   } ack_t;
 
-  sketch_ref     model;
-  exp_op_t       expected      [NUM_SLICES][$];
-  ack_t          acks          [NUM_SLICES][$];
-  mnt_job_t      mnt_jobs      [$];
-  logic [63:0]   dig_queue     [$];
-  semaphore      reg_lock;
+  sketch_ref        model;
+  exp_op_t          expected              [NUM_SLICES] [$];
+  ack_t             acks                  [NUM_SLICES] [$];
+  mnt_job_t         mnt_jobs              [         $];
+  logic      [63:0] dig_queue             [         $];
+  semaphore         reg_lock;
 
-  string         test_name;
-  int            errors;
-  longint        cycle;
-  longint        last_progress;
-  int            req_stall_pct;
-  int            ack_delay_max;
-  int            mnt_delay;
-  int            gap_pct;
-  int            late_pct;
-  int            digests_per_epoch;
-  int            expected_drops;
-  int            seen_drops;
-  int            expected_ready_events;
-  int            expected_idle_events;
-  int            seen_ready_events;
-  int            seen_idle_events;
-  int            ops_checked;
-  int            accepted;
-  int            clears;
-  int            retires;
-  bit            quiet;
-  bit            dig_busy;
-  int            swap_wait_cycles;
-  bit            waiting;
-  logic [63:0]   waiting_data;
+  string            test_name;
+  int               errors;
+  longint           cycle;
+  longint           last_progress;
+  int               req_stall_pct;
+  int               ack_delay_max;
+  int               mnt_delay;
+  int               gap_pct;
+  int               late_pct;
+  int               digests_per_epoch;
+  int               expected_drops;
+  int               seen_drops;
+  int               expected_ready_events;
+  int               expected_idle_events;
+  int               seen_ready_events;
+  int               seen_idle_events;
+  int               ops_checked;
+  int               accepted;
+  int               clears;
+  int               retires;
+  bit               quiet;
+  bit               dig_busy;
+  int               swap_wait_cycles;
+  bit               waiting;
+  logic      [63:0] waiting_data;
 
   task automatic fail(string msg);
     errors++;
@@ -253,7 +253,8 @@ module tb_sketch;
     bit err;
     int waits;
     reg_access(1'b1, addr, data, 4'hF, rdata, err, waits);
-    if (err != expect_err) fail($sformatf("%s: write error %0d, expected %0d", what, err, expect_err));
+    if (err != expect_err)
+      fail($sformatf("%s: write error %0d, expected %0d", what, err, expect_err));
   endtask
 
   task automatic reg_read(input logic [11:0] addr, output logic [31:0] rdata, output bit err);
@@ -267,8 +268,8 @@ module tb_sketch;
     bit err;
     reg_read(addr, rdata, err);
     if (err != expect_err || rdata != value) begin
-      fail($sformatf("%s: read %h err %0d, expected %h err %0d", what, rdata, err, value,
-                     expect_err));
+      fail($sformatf("%s: read %h err %0d, expected %h err %0d", what, rdata, err, value, expect_err
+           ));
     end
   endtask
 
@@ -311,8 +312,14 @@ module tb_sketch;
     for (int word = 4; word < 8; word++) begin
       reg_access(1'b0, REG_SLOT_DATA, '0, '0, rdata, err, waits);
       if (err || rdata != model.words[slot][word] || waits == 0) begin
-        fail($sformatf("SIGN_SEED word %0d: %h err %0d waits %0d, expected %h", word, rdata, err,
-                       waits, model.words[slot][word]));
+        fail($sformatf(
+             "SIGN_SEED word %0d: %h err %0d waits %0d, expected %h",
+             word,
+             rdata,
+             err,
+             waits,
+             model.words[slot][word]
+             ));
       end
     end
     reg_write(REG_SLOT_INDEX, (32'(slot) << 8) | 32'd60, 1'b0, "SLOT_INDEX");
@@ -331,7 +338,7 @@ module tb_sketch;
 
   // Arm a slot and mirror it in the model
   task automatic arm(int slot);
-    model.mode[slot] = part_mode[model.part(slot)];
+    model.mode[slot]  = part_mode[model.part(slot)];
     model.state[slot] = ST_CLEARING;
     clears++;
     reg_write(REG_SLOT_CMD, 32'h1 | (32'(slot) << 4), 1'b0, $sformatf("ARM slot %0d", slot));
@@ -383,8 +390,16 @@ module tb_sketch;
         retires++;
         for (int row = 0; row < NUM_SLICES; row++) begin
           exp_op_t op;
-          op = '{kind: OP_EPOCH, la: 0, offset: 0, incr: 0, part: model.part(old),
-                 mode: model.mode[old], bank: old, digest: data};
+          op = '{
+              kind: OP_EPOCH,
+              la: 0,
+              offset: 0,
+              incr: 0,
+              part: model.part(old),
+              mode: model.mode[old],
+              bank: old,
+              digest: data
+          };
           expected[row].push_back(op);
         end
       end
@@ -408,8 +423,8 @@ module tb_sketch;
       op.kind = OP_SKETCH;
       op.la = (addr >> 6) & ((64'd1 << LA_W) - 1);
       op.offset = int'(addr & 63);
-      op.incr = (model.count_sketch(slot) && model.row_negative(slot, row, flow)) ?
-          -int'(bytes) : int'(bytes);
+      op.incr = (model.count_sketch(slot) && model.row_negative(slot, row, flow)) ? -int'(bytes) :
+          int'(bytes);
       op.part = model.part(slot);
       op.mode = model.mode[slot];
       op.bank = slot;
@@ -455,11 +470,11 @@ module tb_sketch;
       rsp_valid[slice] = 1'b0;
       rsp[slice] = '0;
       if (rst_n && acks[slice].size() > 0 && acks[slice][0].due <= cycle) begin
-        rsp_valid[slice]      = 1'b1;
-        rsp[slice].dst        = SRC_SKETCH;
-        rsp[slice].last       = 1'b1;
-        rsp[slice].rd_tag     = acks[slice][0].rd_tag;
-        rsp[slice].wr_tag     = acks[slice][0].wr_tag;
+        rsp_valid[slice]  = 1'b1;
+        rsp[slice].dst    = SRC_SKETCH;
+        rsp[slice].last   = 1'b1;
+        rsp[slice].rd_tag = acks[slice][0].rd_tag;
+        rsp[slice].wr_tag = acks[slice][0].wr_tag;
       end
     end
 
@@ -479,17 +494,23 @@ module tb_sketch;
         last_progress = cycle;
         ops_checked++;
         if (expected[slice].size() == 0) begin
-          fail($sformatf("slice %0d: unexpected op kind %0d la %h", slice, flit.hdr.kind,
-                         flit.hdr.la));
+          fail($sformatf(
+               "slice %0d: unexpected op kind %0d la %h", slice, flit.hdr.kind, flit.hdr.la));
         end else begin
           op = expected[slice].pop_front();
           if (flit.hdr.kind != op.kind) begin
             fail($sformatf("slice %0d: kind %0d, expected %0d", slice, flit.hdr.kind, op.kind));
           end else if (op.kind == OP_EPOCH) begin
-            if (flit.hdr.part != PART_W'(op.part) || flit.hdr.rd_tag[0] != 1'(op.bank)
-                || slice_fn(flit.hdr.la) != 2'(slice) || !flit.last) begin
-              fail($sformatf("slice %0d: EPOCH marker part %0d tag %0d la %h", slice,
-                             flit.hdr.part, flit.hdr.rd_tag, flit.hdr.la));
+            if (flit.hdr.part != PART_W'(op.part) || flit.hdr.rd_tag[0] != 1'(op.bank) || slice_fn(
+                    flit.hdr.la
+                ) != 2'(slice) || !flit.last) begin
+              fail($sformatf(
+                   "slice %0d: EPOCH marker part %0d tag %0d la %h",
+                   slice,
+                   flit.hdr.part,
+                   flit.hdr.rd_tag,
+                   flit.hdr.la
+                   ));
             end
           end else if (flit.hdr.la != LA_W'(op.la) || arg.offset != 6'(op.offset)
               || arg.incr != 17'(op.incr) || flit.hdr.part != PART_W'(op.part)
@@ -497,8 +518,23 @@ module tb_sketch;
               || !flit.last || flit.hdr.full) begin
             fail($sformatf(
                  "slice %0d digest %h: la %h off %0d incr %0d part %0d mode %h bank %0d, expected la %h off %0d incr %0d part %0d mode %h bank %0d",
-                 slice, op.digest, flit.hdr.la, arg.offset, $signed(arg.incr), flit.hdr.part,
-                 arg.mode, arg.bank, op.la, op.offset, op.incr, op.part, op.mode, op.bank));
+                 slice,
+                 op.digest,
+                 flit.hdr.la,
+                 arg.offset,
+                 $signed(
+                     arg.incr
+                 ),
+                 flit.hdr.part,
+                 arg.mode,
+                 arg.bank,
+                 op.la,
+                 op.offset,
+                 op.incr,
+                 op.part,
+                 op.mode,
+                 op.bank
+                 ));
           end
         end
         ack.rd_tag = flit.hdr.rd_tag;
@@ -514,7 +550,7 @@ module tb_sketch;
   // Maintenance controller: one command at a time in arrival order
   always @(negedge clk) begin
     mnt_ready = rst_n ? {chance(70), chance(70)} : 2'b00;
-    mnt_done = 2'b00;
+    mnt_done  = 2'b00;
     if (rst_n && mnt_jobs.size() > 0 && mnt_jobs[0].due <= cycle) begin
       mnt_done[mnt_jobs[0].slot] = 1'b1;
     end
@@ -554,26 +590,37 @@ module tb_sketch;
     cmd = mnt_cmd[slot];
     // The end field has 34 bits, so a bank that ends at 2^40 gives 0 (a known issue)
     start_la = model.base(slot) >> 6;
-    end_la = (start_la + ((4 * model.lane_bytes(slot)) << model.k(slot)) / 64)
-        & ((64'd1 << LA_W) - 1);
+    end_la = (start_la + ((4 * model.lane_bytes(slot)) << model.k(slot)) / 64) &
+        ((64'd1 << LA_W) - 1);
     if (model.state[slot] == ST_CLEARING) begin
       if (cmd.op != MNT_ZERO) fail($sformatf("slot %0d: clear is op %0d", slot, cmd.op));
     end else if (model.state[slot] == ST_RETIRING) begin
       if (cmd.op != MNT_CLEAN_INVAL) fail($sformatf("slot %0d: retire is op %0d", slot, cmd.op));
       if (model.markers_acked[slot] != NUM_SLICES) begin
-        fail($sformatf("slot %0d: retire with %0d markers acknowledged", slot,
-                       model.markers_acked[slot]));
+        fail($sformatf(
+             "slot %0d: retire with %0d markers acknowledged", slot, model.markers_acked[slot]));
       end
     end else begin
       fail($sformatf("slot %0d: command in state %0d", slot, model.state[slot]));
     end
-    if (!cmd.by_range || cmd.part != PART_W'(model.part(slot)) || cmd.start_la != LA_W'(start_la)
-        || cmd.end_la != LA_W'(end_la)) begin
-      fail($sformatf("slot %0d: range %h to %h part %0d, expected %h to %h part %0d", slot,
-                     cmd.start_la, cmd.end_la, cmd.part, start_la, end_la, model.part(slot)));
+    if (!cmd.by_range || cmd.part != PART_W'(model.part(
+            slot
+        )) || cmd.start_la != LA_W'(start_la) || cmd.end_la != LA_W'(end_la)) begin
+      fail($sformatf(
+           "slot %0d: range %h to %h part %0d, expected %h to %h part %0d",
+           slot,
+           cmd.start_la,
+           cmd.end_la,
+           cmd.part,
+           start_la,
+           end_la,
+           model.part(
+               slot
+           )
+           ));
     end
     job.slot = slot;
-    job.due = cycle + mnt_delay;
+    job.due  = cycle + mnt_delay;
     mnt_jobs.push_back(job);
   endtask
 
@@ -596,7 +643,9 @@ module tb_sketch;
       logic [15:0] e;
       logic [15:0] bytes;
       e = (n > 0 && chance(late_pct)) ? epoch - 16'($urandom_range(1, 3000)) : epoch;
-      case ($urandom_range(3))
+      case ($urandom_range(
+          3
+      ))
         0: bytes = 16'hFFFF;
         1: bytes = 16'($urandom_range(0, 3));
         default: bytes = 16'($urandom());
@@ -610,7 +659,9 @@ module tb_sketch;
     longint unsigned size;
     longint unsigned base;
     size = 64'd4 << (k + lane_log);
-    case ($urandom_range(3))
+    case ($urandom_range(
+        3
+    ))
       0: base = (64'd1 << 40) - size - 64'(slot) * (64'd1 << 20);
       1: base = 64'(slot) << 24;
       default: base = ({$urandom(), $urandom()} & 64'h0000_00FF_FFF0_0000) | (64'(slot) << 19);
@@ -628,7 +679,10 @@ module tb_sketch;
     program_slot(slot, pick_base(slot, k, lane_log), k, count_sketch, part);
     arm(slot);
     // The copy taken at ARM must not follow later mode writes
-    part_mode[part] = '{add_mode: add_mode_e'($urandom_range(2)), lane_w: lane_w_e'($urandom_range(2))};
+    part_mode[part] = '{
+        add_mode: add_mode_e'($urandom_range(2)),
+        lane_w: lane_w_e'($urandom_range(2))
+    };
   endtask
 
   // Run epochs back to back, arming the next slot while the current one takes updates
@@ -636,7 +690,7 @@ module tb_sketch;
     logic [15:0] epoch;
     int slot;
     epoch = first_epoch;
-    slot = model.next_slot;
+    slot  = model.next_slot;
     for (int i = 0; i < epochs; i++) begin
       int k;
       bit cs;
@@ -658,7 +712,7 @@ module tb_sketch;
       // Let the previous slot retire before it is programmed again
       while (dig_queue.size() > digests_per_epoch / 2) @(posedge clk);
       epoch = epoch + 16'($urandom_range(1, 4));
-      slot = 1 - slot;
+      slot  = 1 - slot;
     end
     drain();
   endtask
@@ -675,15 +729,24 @@ module tb_sketch;
       retires++;
       for (int row = 0; row < NUM_SLICES; row++) begin
         exp_op_t op;
-        op = '{kind: OP_EPOCH, la: 0, offset: 0, incr: 0, part: model.part(slot),
-               mode: model.mode[slot], bank: slot, digest: 0};
+        op = '{
+            kind: OP_EPOCH,
+            la: 0,
+            offset: 0,
+            incr: 0,
+            part: model.part(slot),
+            mode: model.mode[slot],
+            bank: slot,
+            digest: 0
+        };
         expected[row].push_back(op);
       end
       reg_write(REG_SLOT_CMD, 32'h2 | (32'(slot) << 4), 1'b0, "RETIRE");
       wait_state(slot, ST_IDLE);
     end
     for (int s = 0; s < 2; s++) begin
-      if (model.state[s] != ST_IDLE) wait_state(s, model.state[s] == ST_CLEARING ? ST_READY : ST_IDLE);
+      if (model.state[s] != ST_IDLE)
+        wait_state(s, model.state[s] == ST_CLEARING ? ST_READY : ST_IDLE);
     end
     drain();
   endtask
@@ -760,11 +823,11 @@ module tb_sketch;
     part_mode[3] = '{add_mode: ADD_USAT, lane_w: LANE_16};
     reg_write(REG_SLOT_CMD, 32'h1, 1'b1, "ARM count-sketch on unsigned saturate");
     part_mode[3] = '{add_mode: ADD_SSAT, lane_w: LANE_16};
-    way_mask[3] = '0;
+    way_mask[3]  = '0;
     reg_write(REG_SLOT_CMD, 32'h1, 1'b1, "ARM with an empty mask");
-    way_mask[3] = 16'h0100;
+    way_mask[3]  = 16'h0100;
     // Slot 1 ends exactly at 2^40 with 16-bit lanes and runs past it with 32-bit ones
-    way_mask[5] = 16'hFFFF;
+    way_mask[5]  = 16'hFFFF;
     part_mode[5] = '{add_mode: ADD_WRAP, lane_w: LANE_32};
     reg_write(REG_SLOT_CMD, 32'h11, 1'b1, "ARM of a bank past 2^40");
     reg_expect(REG_SLOT_STATUS, 0, 1'b0, "no slot armed by refused commands");
@@ -807,7 +870,8 @@ module tb_sketch;
     logic [31:0] rdata;
     bit err;
     reg_read(REG_SLOT_STATUS, rdata, err);
-    if (rdata[9] != expect_wait) fail($sformatf("SWAP_WAIT %0d, expected %0d", rdata[9], expect_wait));
+    if (rdata[9] != expect_wait)
+      fail($sformatf("SWAP_WAIT %0d, expected %0d", rdata[9], expect_wait));
   endtask
 
   // A swap that waits for its slot, and a disable while a digest waits
@@ -974,7 +1038,7 @@ module tb_sketch;
     mnt_ready = '0;
     mnt_done = '0;
     for (int part = 0; part < NUM_PARTS; part++) begin
-      way_mask[part] = 16'hFFFF;
+      way_mask[part]  = 16'hFFFF;
       part_mode[part] = '{add_mode: ADD_WRAP, lane_w: LANE_32};
     end
     repeat (3) @(negedge clk);
@@ -1015,17 +1079,21 @@ module tb_sketch;
 
     repeat (20) @(posedge clk);
     for (int slice = 0; slice < NUM_SLICES; slice++) begin
-      if (expected[slice].size() != 0) fail($sformatf("slice %0d: %0d ops never sent", slice,
-                                                     expected[slice].size()));
+      if (expected[slice].size() != 0)
+        fail($sformatf("slice %0d: %0d ops never sent", slice, expected[slice].size()));
     end
     if (req_valid != 0) fail("an op is left over");
-    if (seen_drops != expected_drops) fail($sformatf("%0d drops, expected %0d", seen_drops,
-                                                     expected_drops));
+    if (seen_drops != expected_drops)
+      fail($sformatf("%0d drops, expected %0d", seen_drops, expected_drops));
     if (seen_ready_events != expected_ready_events || seen_idle_events != expected_idle_events)
     begin
-      fail($sformatf("%0d SLOT_READY and %0d SLOT_IDLE events, expected %0d and %0d",
-                     seen_ready_events, seen_idle_events, expected_ready_events,
-                     expected_idle_events));
+      fail($sformatf(
+           "%0d SLOT_READY and %0d SLOT_IDLE events, expected %0d and %0d",
+           seen_ready_events,
+           seen_idle_events,
+           expected_ready_events,
+           expected_idle_events
+           ));
     end
     $display(
         "tb_sketch: %0d digests, %0d ops checked, %0d drops, %0d clears, %0d retires, %0d cycles with a swap waiting, %0d cycles",
