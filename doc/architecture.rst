@@ -528,6 +528,15 @@ the constraints leave no time for it. No later digest passes the held one,
 ``SWAP_WAIT`` reads as specified, and a held digest is dropped and counted
 when you clear ``ENABLE``.
 
+Flop count
+----------
+
+Counted from the structures above, the engine holds about 1,990 flops outside
+its queues: 1,664 for the active seeds, 65 for the input register, 115 for
+the hash stage and about 150 for the registers and slots. The four queues take
+968 more (four entries of 59 bits and their pointers a slice), which the
+flop table under `Budgets`_ counts with the slices.
+
 Counter address in software
 ---------------------------
 

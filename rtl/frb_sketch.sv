@@ -128,7 +128,7 @@ module frb_sketch
 
   // Queues
   update_t     [      ROWS-1:0]               queue_push_data;
-  /* verilator lint_off UNUSEDSIGNAL */  // the room check above makes every push land; the checker reads it
+  /* verilator lint_off UNUSEDSIGNAL */  // the input stage checks room, so only the checker reads it
   logic        [      ROWS-1:0]               queue_push_ready;
   /* verilator lint_on UNUSEDSIGNAL */
   update_t     [      ROWS-1:0]               queue_head;
