@@ -475,8 +475,9 @@ Pipeline
 A digest or a marker leaves the input stage only when every queue has room for
 it and for the entry in the hash stage, so the hash stage never stalls. With
 slices that take an update every cycle, each queue holds one entry and the
-engine takes one digest a cycle (``sketch_rate``, run by ``make test``). ``dig_tready`` depends only
-on flops and on ``top_skt_en``, never on ``dig_tdata`` or on a slice's ready.
+engine takes one digest a cycle (``sketch_rate``, run by ``make test``).
+``dig_tready`` depends only on flops and on ``top_skt_en``, never on
+``dig_tdata`` or on a slice's ready.
 
 A SKETCH op carries the bank in ``rd_tag[0]``. An EPOCH marker carries the
 retiring bank in ``rd_tag[0]`` and has ``wr_tag[0]`` set, so the engine tells
