@@ -143,7 +143,10 @@ Every named test is run by ``make test``.
      - Row r of a bank always lies in slice r, so every digest sends one
        update to each slice.
      - ``dv/top``: throughput for uniform and Zipf 1.1 mixes, alone and with
-       the stash stream at full rate. Not yet covered.
+       the stash stream at full rate. Not yet covered. The sketch unit tests
+       (``sketch_modes`` and the others of ``dv/unit/sketch``) and the engine
+       checker check that row r goes to slice r, and ``sketch_rate`` that the
+       engine takes one digest a cycle when the slices do not hold it back.
    * - 12
      - Eight write-back entries held about 105 cycles each drain 0.076 lines a
        cycle a slice. A retire of 256 dirty lines a slice stalls T2 on every
@@ -286,8 +289,9 @@ Every named test is run by ``make test``.
        at zero.
      - ``slice_sketch_lanes`` and ``slice_amo_lanes``: mixed-sign sketch
        increments and atomic adds in every lane mode, and
-       ``slice_amo_examples`` for the sticky limits. The ``dv/top`` test
-       waits for the sketch engine and is not yet covered.
+       ``slice_amo_examples`` for the sticky limits. The ARM refusal of a
+       count-sketch slot on an unsigned saturating partition is checked by
+       ``sketch_regs``.
    * - R4
      - While a fully dirty bank retires, each freed write-back entry lets one
        CLEAN_INVALIDATE through, the walker's next op is cancelled and the op
