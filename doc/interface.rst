@@ -859,8 +859,8 @@ SLOT_CMD
      - The slot the command applies to
 
 The register reads zero. ARM is refused with PSLVERR unless the slot is IDLE,
-the mask of the slot's partition is not zero, the slot's bank lies below
-2^40, and the slot is not a count-sketch slot on a partition whose add mode
+the mask of the slot's partition is not zero, the slot's bank ends below
+2^40 (base plus bank size less than 2^40), and the slot is not a count-sketch slot on a partition whose add mode
 is unsigned saturate. RETIRE is refused unless the slot is ACTIVE and
 ``SKETCH_CTRL.ENABLE`` is clear. Section `Epochs and slots`_ describes what
 each command does.
@@ -1394,18 +1394,21 @@ is 32768 to 65535.
    * - Current or newer, no slot ACTIVE
      - Bank start, then four row updates to the new bank
 
-In a bank swap or start, the digest waits at the port, with ``dig_tready``
-low and ``SLOT_STATUS.SWAP_WAIT`` set, until slot ``NEXT`` is READY. Then, in
-one step, the ACTIVE slot (if any) becomes RETIRING and queues its retire,
-slot ``NEXT`` becomes ACTIVE, ``NEXT`` toggles, and ``SKETCH_EPOCH`` takes
-``E``. The digest is then accepted and applied to the new bank, and every
-later digest of epoch ``E`` goes to it too. The port stays held for up to 64
-cycles after slot ``NEXT`` becomes READY while the new bank's hash seeds are
-loaded.
+In a bank swap or start, the digest that starts it is accepted into the
+engine and held there, and the port holds every later digest with
+``dig_tready`` low. ``SLOT_STATUS.SWAP_WAIT`` is set until slot ``NEXT`` is
+READY. Then, in one step, the ACTIVE slot (if any) becomes RETIRING and
+queues its retire, slot ``NEXT`` becomes ACTIVE, ``NEXT`` toggles, and
+``SKETCH_EPOCH`` takes ``E``. The held digest is then applied to the new bank,
+and every later digest of epoch ``E`` goes to it too. The port stays held for
+up to 64 cycles after slot ``NEXT`` becomes READY while the new bank's hash
+seeds are loaded. The digest is taken before the decision, because comparing
+its epoch between ``dig_tdata`` and ``dig_tready`` would leave too little of
+the cycle for the port's input delay.
 
 If ``NEXT`` is never armed, the port stays held. If you clear
-``SKETCH_CTRL.ENABLE`` while a digest waits, that digest is accepted and
-dropped.
+``SKETCH_CTRL.ENABLE`` while a digest is held, that digest is dropped and
+counted.
 
 Setting up and flushing
 -----------------------

@@ -251,7 +251,8 @@ module frb_sketch_slots
   assign arm_mode = regs_skt_part_mode[cfg_q[cmd_slot].part];
   assign bank_end = {1'b0, cfg_q[cmd_slot].base}
       + ((BASE_W + 1)'(1) << (cfg_q[cmd_slot].k + 4'(arm_mode.lane_w) - 4'(K_MIN)));
-  assign bank_fits = !bank_end[BASE_W] || (bank_end[BASE_W-1:0] == '0);
+  // Refuse a bank that reaches 2^40, because its end line does not fit a range end
+  assign bank_fits = !bank_end[BASE_W];
   assign arm_ok = (state_q[cmd_slot] == ST_IDLE)
       && (regs_skt_way_mask[cfg_q[cmd_slot].part] != '0) && bank_fits
       && !(cfg_q[cmd_slot].count_sketch && (arm_mode.add_mode == ADD_USAT));

@@ -588,7 +588,6 @@ module tb_sketch;
     longint unsigned end_la;
     mnt_job_t job;
     cmd = mnt_cmd[slot];
-    // The end field has 34 bits, so a bank that ends at 2^40 gives 0 (a known issue)
     start_la = model.base(slot) >> 6;
     end_la = (start_la + ((4 * model.lane_bytes(slot)) << model.k(slot)) / 64) &
         ((64'd1 << LA_W) - 1);
@@ -830,6 +829,8 @@ module tb_sketch;
     way_mask[5]  = 16'hFFFF;
     part_mode[5] = '{add_mode: ADD_WRAP, lane_w: LANE_32};
     reg_write(REG_SLOT_CMD, 32'h11, 1'b1, "ARM of a bank past 2^40");
+    part_mode[5] = '{add_mode: ADD_USAT, lane_w: LANE_16};
+    reg_write(REG_SLOT_CMD, 32'h11, 1'b1, "ARM of a bank that ends at 2^40");
     reg_expect(REG_SLOT_STATUS, 0, 1'b0, "no slot armed by refused commands");
     arm(0);
     reg_expect(REG_SLOT_STATUS, 32'h1, 1'b0, "slot 0 CLEARING");
@@ -853,7 +854,7 @@ module tb_sketch;
     drain();
     reg_expect(REG_SLOT_STATUS, 32'h103, 1'b0, "slot 0 ACTIVE, NEXT 1");
     reg_write(REG_SLOT_CMD, 32'h2, 1'b1, "RETIRE while enabled");
-    part_mode[5] = '{add_mode: ADD_USAT, lane_w: LANE_16};
+    part_mode[5] = '{add_mode: ADD_USAT, lane_w: LANE_8};
     arm(1);
     wait_state(1, ST_READY);
     reg_expect(REG_SLOT_STATUS, 32'h123, 1'b0, "slot 1 READY");
