@@ -653,7 +653,8 @@ module tb_sketch;
     end
   endtask
 
-  // Pick a bank base aligned to 256 bytes, apart for the two slots
+  // Pick a bank base aligned to 256 bytes, apart for the two slots and ending
+  // at most one group below 2^40
   function automatic longint unsigned pick_base(int slot, int k, int lane_log);
     longint unsigned size;
     longint unsigned base;
@@ -661,7 +662,7 @@ module tb_sketch;
     case ($urandom_range(
         3
     ))
-      0: base = (64'd1 << 40) - size - 64'(slot) * (64'd1 << 20);
+      0: base = (64'd1 << 40) - size - 64'd256 - 64'(slot) * (64'd1 << 20);
       1: base = 64'(slot) << 24;
       default: base = ({$urandom(), $urandom()} & 64'h0000_00FF_FFF0_0000) | (64'(slot) << 19);
     endcase
