@@ -240,7 +240,7 @@ class frb_tb_axi_manager;
       // Take the handshake
       if (current != null && vif.arvalid && vif.arready) begin
         current.t_request = now();
-        current.handle = frb_model_rd_begin(
+        if (!current.unchecked) current.handle = frb_model_rd_begin(
             port,
             current.id,
             current.addr,
@@ -377,7 +377,7 @@ class frb_tb_axi_manager;
     txn.rdata.push_back(data);
     txn.rresp.push_back(resp);
     if (resp == RESP_SLVERR) slverr_count++;
-    bad = frb_model_rd_beat(txn.handle, beat, data, int'(resp), now());
+    bad = txn.unchecked ? 0 : frb_model_rd_beat(txn.handle, beat, data, int'(resp), now());
     if (bad != 0) begin
       txn.errors += bad;
       report_error($sformatf("beat %0d wrong for %s", beat, txn.describe()));
@@ -388,7 +388,7 @@ class frb_tb_axi_manager;
     last_progress = now();
     if (last || beat == txn.len) begin
       rd_list.delete(index);
-      frb_model_rd_end(txn.handle);
+      if (!txn.unchecked) frb_model_rd_end(txn.handle);
       complete(txn);
     end
   endfunction

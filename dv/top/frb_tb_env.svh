@@ -1057,6 +1057,8 @@ class frb_tb_env;
     end
   endtask
 
+  `include "frb_tb_stream_tests.svh"
+
   // ------------------------------------------------------------------
   // Run one test by name
   // ------------------------------------------------------------------
@@ -1093,7 +1095,10 @@ class frb_tb_env;
       "top_hit_latency": test_hit_latency();
       "top_fill_bandwidth": test_fill_bandwidth();
       "top_streams": test_streams();
-      default: expect_true(0, $sformatf("no test named %s", name));
+      default: begin
+        run_stream_test(name, stream_test_found);
+        if (!stream_test_found) expect_true(0, $sformatf("no test named %s", name));
+      end
     endcase
   endtask
 

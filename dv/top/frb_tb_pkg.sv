@@ -144,6 +144,7 @@ package frb_tb_pkg;
     end
   endfunction
 
+  `include "frb_tb_stream_model.svh"
   `include "frb_tb_txn.svh"
   `include "frb_tb_axi_manager.svh"
   `include "frb_tb_mem_model.svh"

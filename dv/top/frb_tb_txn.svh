@@ -14,6 +14,9 @@ class frb_tb_txn;
   logic   [    DATA_W-1:0] wdata     [$];
   logic   [    STRB_W-1:0] wstrb     [$];
 
+  // Reads of lines that the stream engines write are checked by the test itself
+  bit                      unchecked;
+
   // Results
   logic   [    DATA_W-1:0] rdata     [$];
   logic   [           1:0] rresp     [$];

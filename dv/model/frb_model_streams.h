@@ -1,0 +1,77 @@
+/* Fribourg-LLC stream model */
+
+#ifndef FRB_MODEL_STREAMS_H
+#define FRB_MODEL_STREAMS_H
+
+#include <stdint.h>
+
+#include "svdpi.h"
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+/* Slot states, as in SLOT_STATUS */
+#define FRB_SLOT_IDLE 0
+#define FRB_SLOT_CLEARING 1
+#define FRB_SLOT_READY 2
+#define FRB_SLOT_ACTIVE 3
+#define FRB_SLOT_RETIRING 4
+
+/* Fate of an accepted digest */
+#define FRB_DIGEST_APPLIED 0
+#define FRB_DIGEST_DROPPED 1
+#define FRB_DIGEST_SWAPPED 2
+#define FRB_DIGEST_STARTED 3
+#define FRB_DIGEST_UNARMED -1
+
+/* Events of a stash beat, as bits of the return value */
+#define FRB_STASH_ACCEPTED 1
+#define FRB_STASH_DROPPED 2
+#define FRB_STASH_MALFORMED 4
+#define FRB_STASH_RECORD_END 8
+
+/* Sketch engine */
+void frb_sketch_reset(void);
+int frb_sketch_slot_write(int slot, int word, int value);
+int frb_sketch_slot_read(int slot, int word, int *value);
+int frb_sketch_arm(int slot, int mask, int lane_w, int add_mode);
+int frb_sketch_retire(int slot);
+void frb_sketch_set_enable(int on);
+int frb_sketch_set_epoch(int epoch);
+int frb_sketch_state(int slot);
+int frb_sketch_next(void);
+int frb_sketch_epoch(void);
+int frb_sketch_slot_ready(int slot);
+int frb_sketch_slot_idle(int slot);
+int frb_sketch_digest(long long tdata);
+void frb_sketch_hold_updates(int on);
+long long frb_sketch_digest_drops(void);
+long long frb_sketch_update_drops(void);
+long long frb_sketch_counter_addr(long long base, int k, int lane_w, int row,
+                                  int counter);
+int frb_sketch_slice(long long la);
+int frb_sketch_check_bank(int slot, int *counters, int *saturated);
+long long frb_sketch_bank_bytes(int slot);
+long long frb_sketch_bank_base(int slot);
+
+/* Stash engine */
+void frb_stash_reset(void);
+void frb_stash_enable(long long base, int size_log2);
+void frb_stash_disable(void);
+int frb_stash_beat(const svBitVecVal *data, int last);
+int frb_stash_cons_write(int value, int prod);
+int frb_stash_prod_check(int prod);
+int frb_stash_issued(void);
+int frb_stash_cons(void);
+long long frb_stash_drops(void);
+long long frb_stash_malformed(void);
+int frb_stash_record_beat(int record, int beat, svBitVecVal *data);
+int frb_stash_line_check(long long la, const svBitVecVal *low,
+                         const svBitVecVal *high, int prod_before);
+
+#ifdef __cplusplus
+}
+#endif
+
+#endif
