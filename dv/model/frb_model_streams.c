@@ -513,7 +513,7 @@ static int line_matches(const uint8_t *expected, const svBitVecVal *low,
    complete before the read or a later one. Return 1 when it holds neither. */
 int frb_stash_line_check(long long la, const svBitVecVal *low,
                          const svBitVecVal *high, int prod_before) {
-  static const uint8_t zero[LINE_BYTES];
+  static const uint8_t zero[LINE_BYTES] = {0};
   uint64_t offset = (uint64_t)la * LINE_BYTES - stash.base;
   uint32_t entries = 1u << stash.size_log2;
   uint32_t entry = (uint32_t)(offset / RECORD_BYTES);

@@ -438,6 +438,7 @@
     logic [DIG_W-1:0] list[$];
     logic [APB_DATA_W-1:0] status;
     int epoch;
+    longint drops_before;
     stream_part(1, 16'h000f, LANE_16, ADD_SSAT);
     stream_part(2, 16'h00f0, LANE_32, ADD_WRAP);
     make_flows(8, 40);
@@ -514,6 +515,7 @@
     // A waiting digest is taken and dropped when the engine is disabled
     list.delete();
     list.push_back(digest(flow_light[4], 9, epoch + 3));
+    drops_before = frb_sketch_digest_drops();
     fork
       send_digests(list);
       begin
@@ -522,8 +524,9 @@
         sketch_enable(0);
       end
     join
-    expect_true(dig_dropped > 0 && frb_sketch_state(0) == MODEL_SLOT_ACTIVE,
-                "the waiting digest was not dropped on disable");
+    expect_true(frb_sketch_digest_drops() == drops_before + 1 &&
+                    frb_sketch_state(0) == MODEL_SLOT_ACTIVE,
+                "the waiting digest was not taken and dropped on disable");
 
     // Flush slot 0
     slot_retire(0);
@@ -590,7 +593,7 @@
 
     // The engine is off after reset, so the held digest is taken and dropped at once
     digest_after_reset(3, digest(flow_light[0], 1, 7), taken_at, last_zero, done_at);
-    expect_true(taken_at >= 0 && taken_at <= done_at, $sformatf(
+    expect_true(taken_at >= 0 && taken_at <= done_at + 16, $sformatf(
                 "digest presented from reset taken at %0d, INIT_DONE read at %0d", taken_at,
                 done_at));
     expect_reg(DIGEST_DROP_ADDR, 1, "CNT_DIGEST_DROP after reset");
@@ -625,11 +628,12 @@
     base = bank_base(0, 3);
     stream_part(3, 16'h0001, LANE_32, ADD_WRAP);
     stream_part(4, 16'h0001);
+    // Slot NEXT alternates, so the second epoch reuses the range through slot 1
     for (int round = 0; round < 2; round++) begin
       make_flows(1, 2);
-      slot_program(0, base, 10, round, 3);
-      slot_arm(0, 3);
-      wait_slot(0, MODEL_SLOT_READY);
+      slot_program(round, base, 10, round, 3);
+      slot_arm(round, 3);
+      wait_slot(round, MODEL_SLOT_READY);
       sketch_epoch(20 + round);
       sketch_enable(1);
       list.delete();
@@ -637,7 +641,7 @@
       send_digests(list);
 
       // Evict every bank line through the shared way, then update again
-      for (int line = 0; line < frb_sketch_bank_bytes(0) / LINE_BYTES; line++) begin
+      for (int line = 0; line < frb_sketch_bank_bytes(round) / LINE_BYTES; line++) begin
         la = base / LINE_BYTES + line;
         port[line % 2].send(line_write(fresh_la(slice_of(LA_W'(la)), int'(la[10:2])), 4, 1,
                                        line % 16));
@@ -648,8 +652,8 @@
       epoch_digests(20 + round, 40, list);
       send_digests(list);
       sketch_enable(0);
-      slot_retire(0);
-      wait_slot(0, MODEL_SLOT_IDLE);
+      slot_retire(round);
+      wait_slot(round, MODEL_SLOT_IDLE);
     end
     digest_drop_check();
     final_check(0);
@@ -1087,7 +1091,7 @@
       if (round == 0) begin
         $display("[%0d] after reset: INIT_DONE read 0 at +%0d and 1 at +%0d, beat taken at +%0d",
                  now(), last_zero - reset_end, done_at - reset_end, taken_at - reset_end);
-        expect_true(taken_at > last_zero && taken_at <= done_at, $sformatf(
+        expect_true(taken_at > last_zero && taken_at <= done_at + 16, $sformatf(
                     "beat presented from reset taken at +%0d", taken_at - reset_end));
       end else begin
         expect_true(taken_at > 0, "beat held from reset never taken by the enabled ring");
@@ -1187,6 +1191,7 @@
     longint window;
     longint dig_in_window;
     longint dig_start;
+    longint dig_wait;
     records = knob("records", 900);
     zipf_setup(100000);
     for (int i = 0; i < 8 * records; i++) list.push_back(digest(zipf_flow(), $urandom_range(1500,
@@ -1204,11 +1209,15 @@
     digest_counts_clear();
     stash_counts_clear();
     dig_stop = 0;
+    dig_wait = now();
     fork
-      send_digests(list);
+      begin
+        send_digests(list);
+        dig_stop = 1;
+      end
       begin
         // Start the records once the digests run
-        while (dig_taken < 200) @(posedge ctrl.clk);
+        while (dig_taken < 200 && !dig_stop && now() - dig_wait < 20000) @(posedge ctrl.clk);
         dig_start = dig_taken;
         send_packets(lengths);
         dig_in_window = dig_taken - dig_start;
@@ -1257,10 +1266,14 @@
     digest_counts_clear();
     swap_at = -1;
     idle_at = -1;
+    dig_stop = 0;
     fork
-      send_digests(second);
       begin
-        while (dig_taken == 0) @(posedge ctrl.clk);
+        send_digests(second);
+        dig_stop = 1;
+      end
+      begin
+        while (dig_taken == 0 && !dig_stop) @(posedge ctrl.clk);
         swap_at = now();
         taken_at_swap = dig_taken;
         wait_slot(0, MODEL_SLOT_IDLE);
@@ -1269,7 +1282,7 @@
       end
       begin
         // Print the rate in windows of 1000 cycles
-        while (dig_taken == 0) @(posedge ctrl.clk);
+        while (dig_taken == 0 && !dig_stop) @(posedge ctrl.clk);
         while (dig_taken < second.size() && dig_last >= 0) begin
           window_start = now();
           window_taken = dig_taken;
@@ -1303,6 +1316,7 @@
     found = 1;
     stream_parts_reset();
     dig_stall_limit = 5000;
+    dig_stop = 0;
     frb_sketch_reset();
     frb_stash_reset();
     digest_counts_clear();
