@@ -459,6 +459,14 @@
     wait_slot(0, MODEL_SLOT_READY);
     sketch_epoch(epoch);
     sketch_enable(1);
+
+    // Refused while enabled or while the slot is busy
+    sketch_epoch(epoch + 50);
+    expect_reg(SKETCH_EPOCH_ADDR, 32'(epoch), "SKETCH_EPOCH after a refused write");
+    apb.write_ok(SLOT_INDEX_ADDR, 32'h004);
+    reg_write(SLOT_DATA_ADDR, 32'h1234, frb_sketch_slot_write(0, 4, 32'h1234) != 0,
+              "SLOT_DATA write to a READY slot");
+    expect_reg(SLOT_INDEX_ADDR, 32'h005, "SLOT_INDEX after a refused SLOT_DATA write");
     dig_gap_pct = 40;
     list.delete();
     epoch_digests(epoch, 300, list);
@@ -748,8 +756,9 @@
     start = now();
     early = 0;
     ready = 0;
+    // Only a large ring is sure to take longer to zero than one register read
     apb.read_ok(REG_STATUS, status);
-    if (!during_walk) begin
+    if (!during_walk && size_log2 >= 8) begin
       expect_true(!status[STATUS_STASH_READY_BIT], "STATUS.STASH_READY set before the zeroing");
     end
     while (now() - start < 40000) begin
@@ -1261,7 +1270,9 @@
     wait_slot(0, MODEL_SLOT_READY);
     sketch_epoch(60);
     sketch_enable(1);
+    digest_counts_clear();
     send_digests(first);
+    $display("update rate before the swap: %0.3f digests a cycle", digest_rate());
     wait_slot(1, MODEL_SLOT_READY);
     digest_counts_clear();
     swap_at = -1;
