@@ -318,6 +318,7 @@
     int part[2] = '{1, 2};
     int first_epoch;
     int slot;
+    logic [APB_DATA_W-1:0] status;
     frb_tb_epoch_t setting;
     stream_part(0, 16'h00ff);
     first_epoch = $urandom_range(65000);
@@ -371,6 +372,10 @@
     wait_slot((epochs.size() - 1) % 2, MODEL_SLOT_IDLE);
     slots_sync();
     digest_drop_check();
+    expect_reg(UPDATE_DROP_ADDR, 0, "CNT_UPDATE_DROP");
+    apb.read_ok(REG_IRQ_STATUS, status);
+    expect_true(!status[DIGEST_DROP_BIT] && !status[UPDATE_DROP_BIT], $sformatf(
+                "IRQ_STATUS %03h shows a drop in an epoch without drops", status));
     expect_true(dig_swaps == epochs.size() - 1, $sformatf(
                 "%0d bank swaps for %0d epochs", dig_swaps, epochs.size()));
   endtask
