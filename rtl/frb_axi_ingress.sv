@@ -44,9 +44,8 @@ module frb_axi_ingress
     output logic      [SLICE_W-1:0] ing_xbar_req_slice,
     output req_flit_t               ing_xbar_req_flit,
 
-    /* verilator lint_off UNUSEDSIGNAL */  // lane modes are read once atomics are performed
+    // Lane modes for the atomic checks
     input part_mode_t [NUM_PARTS-1:0] regs_ing_part_mode
-    /* verilator lint_on UNUSEDSIGNAL */
 );
 
   axi_aw_t                  skid_aw;
@@ -76,8 +75,13 @@ module frb_axi_ingress
   logic                     wr_flit_valid;
   logic                     wr_flit_take;
   logic                     wr_flit_second;
+  logic                     wr_flit_slot;
+  logic                     wgather_valid;
+  req_flit_t                wgather_flit;
+  rd_visit_t                amo_visit;
   req_flit_t                wr_flit;
   req_flit_t                rd_flit;
+  logic                     amo_slot_pick;
 
   logic                     rd_flit_valid;
   logic                     pick_write;
@@ -180,11 +184,24 @@ module frb_axi_ingress
       .rsplit_wgather_atom_pop  (atom_pop),
       .wgather_rsplit_atom_id   (atom_id),
       .wgather_rsplit_atom_beats(atom_beats),
-      .wgather_ing_flit_valid   (wr_flit_valid),
+      .regs_wgather_part_mode   (regs_ing_part_mode),
+      .wgather_ing_flit_valid   (wgather_valid),
       .ing_wgather_flit_take    (wr_flit_take),
       .wgather_ing_flit_second  (wr_flit_second),
-      .wgather_ing_flit         (wr_flit)
+      .wgather_ing_flit         (wgather_flit),
+      .wgather_ing_flit_slot    (wr_flit_slot),
+      .wgather_ing_amo_visit    (amo_visit)
   );
+
+  // An AtomicLoad flit carries the read slot on offer, like a read flit
+  assign wr_flit_valid = wgather_valid && (!wr_flit_slot || trk_ing_rd_ready);
+
+  always_comb begin
+    wr_flit = wgather_flit;
+    if (wr_flit_slot) begin
+      wr_flit.hdr.rd_tag = trk_ing_rd_slot;
+    end
+  end
 
   // Build the read flit around the slot on offer
   always_comb begin
@@ -233,9 +250,22 @@ module frb_axi_ingress
     end
   end
 
-  // Take a read slot with the flit, or alone for an error burst
-  assign ing_trk_rd_valid = visit_valid && (visit.err || (!pick_write && xbar_ing_req_ready));
-  assign ing_trk_rd = visit;
-  assign visit_take = ing_trk_rd_valid && trk_ing_rd_ready;
+  // Take a read slot with the flit, or alone for an error burst. An error
+  // burst waits while an AtomicLoad flit is offered, so that the slot in that
+  // flit stays on offer until the crossbar takes it.
+  assign amo_slot_pick = pick_write && wr_flit_slot;
+
+  always_comb begin
+    if (amo_slot_pick) begin
+      ing_trk_rd_valid = wr_flit_valid && xbar_ing_req_ready;
+      ing_trk_rd       = amo_visit;
+    end else begin
+      ing_trk_rd_valid = visit_valid && (visit.err ? !(wgather_valid && wr_flit_slot) :
+          (!pick_write && xbar_ing_req_ready));
+      ing_trk_rd       = visit;
+    end
+  end
+
+  assign visit_take = ing_trk_rd_valid && trk_ing_rd_ready && !amo_slot_pick;
 
 endmodule

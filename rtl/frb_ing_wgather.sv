@@ -18,6 +18,11 @@ module frb_ing_wgather
     input  axi_w_t  skid_wgather_w,
     /* verilator lint_on UNUSEDSIGNAL */
 
+    // Lane widths for the atomic checks
+    /* verilator lint_off UNUSEDSIGNAL */  // the add mode is applied in the slice
+    input part_mode_t [NUM_PARTS-1:0] regs_wgather_part_mode,
+    /* verilator lint_on UNUSEDSIGNAL */
+
     // Order tracker: write entries and visit reports
     output logic                     wgather_trk_wr_valid,
     input  logic                     trk_wgather_wr_ready,
@@ -32,11 +37,14 @@ module frb_ing_wgather
     output logic [AXI_ID_W-1:0] wgather_rsplit_atom_id,
     output logic [ AXI_LEN_W:0] wgather_rsplit_atom_beats,
 
-    // Write flits, half 0 then half 1
+    // Write flits, half 0 then half 1, or one ATOMIC flit. An AtomicLoad
+    // flit also needs a read slot for the visit it offers.
     output logic      wgather_ing_flit_valid,
     input  logic      ing_wgather_flit_take,
     output logic      wgather_ing_flit_second,
-    output req_flit_t wgather_ing_flit
+    output req_flit_t wgather_ing_flit,
+    output logic      wgather_ing_flit_slot,
+    output rd_visit_t wgather_ing_amo_visit
 );
 
   localparam int BEATS_W = AXI_LEN_W + 1;
@@ -54,6 +62,9 @@ module frb_ing_wgather
   logic    [     PART_W-1:0] burst_part_q;
   logic                      burst_drain_q;
   logic                      burst_atom_rd_q;
+  logic                      burst_amo_q;
+  logic                      burst_amo_load_q;
+  amo_op_e                   burst_amo_op_q;
   logic    [   AXI_ID_W-1:0] burst_id_q;
   logic    [    BEATS_W-1:0] burst_rd_beats_q;
 
@@ -69,6 +80,12 @@ module frb_ing_wgather
   logic    [       LA_W-1:0] image_la_q;
   logic    [   WR_TAG_W-1:0] image_entry_q;
   logic    [     PART_W-1:0] image_part_q;
+  logic                      image_amo_q;
+  logic                      image_amo_load_q;
+  amo_op_e                   image_amo_op_q;
+  logic    [            1:0] image_amo_size_q;
+  logic    [ LINE_OFF_W-1:0] image_offset_q;
+  logic    [   AXI_ID_W-1:0] image_id_q;
   logic                      second_valid_q;
   logic    [     DATA_W-1:0] second_data_q;
   logic    [     STRB_W-1:0] second_strb_q;
@@ -80,6 +97,10 @@ module frb_ing_wgather
   logic    [    BYTES_W-1:0] aw_bytes;
   logic                      aw_wrap_len_ok;
   logic                      aw_atomic;
+  logic                      aw_amo_code;
+  logic                      aw_amo_shape;
+  logic                      aw_amo;
+  amo_op_e                   aw_amo_op;
   logic                      aw_err;
   logic                      aw_atom_rd;
   logic    [    BEATS_W-1:0] aw_rd_beats;
@@ -106,8 +127,9 @@ module frb_ing_wgather
   logic                      first_fire;
   logic                      second_fire;
   op_hdr_t                   image_hdr;
-  logic    [     DATA_W-1:0] image_half0_data;
-  logic    [     STRB_W-1:0] image_half0_strb;
+  amo_arg_t                  image_amo_arg;
+  logic                      image_half;
+  logic    [     DATA_W-1:0] image_half_data   [HALVES];
 
   // Decode the waiting write address
   assign aw_size_mask = LINE_OFF_W'((7'd1 << skid_wgather_aw.size) - 7'd1);
@@ -117,8 +139,31 @@ module frb_ing_wgather
       (skid_wgather_aw.len == 8'd7) || (skid_wgather_aw.len == 8'd15);
   assign aw_atomic = (skid_wgather_aw.atop != '0);
 
+  // Perform ADD, SMAX and UMAX, little-endian, as AtomicStore or AtomicLoad
   always_comb begin
-    aw_err  = aw_atomic || (skid_wgather_aw.size > 3'd5);
+    aw_amo_code = ((skid_wgather_aw.atop[5:4] == ATOP_STORE) ||
+        (skid_wgather_aw.atop[5:4] == ATOP_LOAD)) && !skid_wgather_aw.atop[3];
+    case (skid_wgather_aw.atop[2:0])
+      ATOP_OP_SMAX: aw_amo_op = AMO_SMAX;
+      ATOP_OP_UMAX: aw_amo_op = AMO_UMAX;
+      default: begin
+        aw_amo_op = AMO_ADD;
+        if (skid_wgather_aw.atop[2:0] != ATOP_OP_ADD) begin
+          aw_amo_code = 1'b0;
+        end
+      end
+    endcase
+  end
+
+  // One beat of 1 to 8 aligned bytes, at least one lane of its partition
+  assign aw_amo_shape = (skid_wgather_aw.len == '0) && (skid_wgather_aw.size <= 3'd3) &&
+      (skid_wgather_aw.burst == BURST_INCR) &&
+      ((skid_wgather_aw.addr[LINE_OFF_W-1:0] & aw_size_mask) == '0) &&
+      (skid_wgather_aw.size >= {1'b0, regs_wgather_part_mode[skid_wgather_aw.user].lane_w});
+  assign aw_amo = aw_atomic && aw_amo_code && aw_amo_shape;
+
+  always_comb begin
+    aw_err  = (aw_atomic && !aw_amo) || (skid_wgather_aw.size > 3'd5);
     aw_wrap = '1;
     case (skid_wgather_aw.burst)
       BURST_FIXED: aw_wrap = '0;
@@ -168,7 +213,8 @@ module frb_ing_wgather
   assign lane_low = {STRB_W{1'b1}} << burst_addr_q[HALF_OFF_W-1:0];
   assign lane_high = ~({STRB_W{1'b1}} << ((HALF_OFF_W + 1)'(beat_aligned[HALF_OFF_W-1:0]) +
       ((HALF_OFF_W + 1)'(1) << burst_size_q)));
-  assign beat_strb = skid_wgather_w.strb & lane_low & lane_high;
+  // An atomic takes its operand's bytes whatever WSTRB says
+  assign beat_strb = (burst_amo_q ? '1 : skid_wgather_w.strb) & lane_low & lane_high;
 
   // Accept a beat into the image, or drain it for an error burst
   always_comb begin
@@ -224,6 +270,9 @@ module frb_ing_wgather
       burst_entry_q    <= trk_wgather_wr_entry;
       burst_part_q     <= skid_wgather_aw.user;
       burst_atom_rd_q  <= aw_atom_rd;
+      burst_amo_q      <= aw_amo;
+      burst_amo_load_q <= (skid_wgather_aw.atop[5:4] == ATOP_LOAD);
+      burst_amo_op_q   <= aw_amo_op;
       burst_id_q       <= skid_wgather_aw.id;
       burst_rd_beats_q <= aw_rd_beats;
     end else if (beat_fire) begin
@@ -271,29 +320,50 @@ module frb_ing_wgather
       end
     end
     if (beat_merge) begin
-      image_la_q    <= burst_addr_q[ADDR_W-1:LINE_OFF_W];
-      image_entry_q <= burst_entry_q;
-      image_part_q  <= burst_part_q;
+      image_la_q       <= burst_addr_q[ADDR_W-1:LINE_OFF_W];
+      image_entry_q    <= burst_entry_q;
+      image_part_q     <= burst_part_q;
+      image_amo_q      <= burst_amo_q;
+      image_amo_load_q <= burst_amo_load_q;
+      image_amo_op_q   <= burst_amo_op_q;
+      image_amo_size_q <= burst_size_q[1:0];
+      image_offset_q   <= burst_addr_q[LINE_OFF_W-1:0];
+      image_id_q       <= burst_id_q;
     end
   end
 
   // Build the header shared by both flits
   always_comb begin
-    image_hdr        = '0;
-    image_hdr.kind   = OP_WRITE;
-    image_hdr.la     = image_la_q;
-    image_hdr.part   = image_part_q;
-    image_hdr.wr_tag = image_entry_q;
-    image_hdr.full   = &image_strb_q;
+    image_amo_arg        = '0;
+    image_amo_arg.op     = image_amo_op_q;
+    image_amo_arg.size   = image_amo_size_q;
+    image_amo_arg.load   = image_amo_load_q;
+    image_amo_arg.offset = image_offset_q;
+    image_hdr            = '0;
+    image_hdr.la         = image_la_q;
+    image_hdr.part       = image_part_q;
+    image_hdr.wr_tag     = image_entry_q;
+    if (image_amo_q) begin
+      image_hdr.kind = OP_ATOMIC;
+      image_hdr.arg  = image_amo_arg;
+    end else begin
+      image_hdr.kind = OP_WRITE;
+      image_hdr.full = &image_strb_q;
+    end
   end
 
   // Zero the unwritten bytes so nothing stale leaves the unit
   always_comb begin
-    image_half0_strb = image_strb_q[STRB_W-1:0];
-    for (int b = 0; b < STRB_W; b++) begin
-      image_half0_data[b*8+:8] = image_strb_q[b] ? image_data_q[b*8+:8] : 8'h00;
+    for (int h = 0; h < HALVES; h++) begin
+      for (int b = 0; b < STRB_W; b++) begin
+        image_half_data[h][b*8+:8] = image_strb_q[h*STRB_W+b] ?
+            image_data_q[(h*STRB_W+b)*8+:8] : 8'h00;
+      end
     end
   end
+
+  // An atomic goes alone in the half that holds its operand
+  assign image_half = image_amo_q && image_offset_q[LINE_OFF_W-1];
 
   // Send half 0 from the image, then half 1 from the holding register
   assign wgather_ing_flit_valid = second_valid_q || image_busy_q;
@@ -310,18 +380,33 @@ module frb_ing_wgather
       wgather_ing_flit.strb = second_strb_q;
     end else begin
       wgather_ing_flit.hdr  = image_hdr;
-      wgather_ing_flit.half = 1'b0;
-      wgather_ing_flit.last = 1'b0;
-      wgather_ing_flit.data = image_half0_data;
-      wgather_ing_flit.strb = image_half0_strb;
+      wgather_ing_flit.half = image_half;
+      wgather_ing_flit.last = image_amo_q;
+      wgather_ing_flit.data = image_half_data[image_half];
+      wgather_ing_flit.strb = image_strb_q[image_half*STRB_W+:STRB_W];
     end
+  end
+
+  // Describe the read visit of an AtomicLoad
+  assign wgather_ing_flit_slot = !second_valid_q && image_busy_q && image_amo_q && image_amo_load_q;
+
+  always_comb begin
+    wgather_ing_amo_visit           = '0;
+    wgather_ing_amo_visit.id        = image_id_q;
+    wgather_ing_amo_visit.offset    = image_offset_q;
+    wgather_ing_amo_visit.size      = {1'b0, image_amo_size_q};
+    wgather_ing_amo_visit.burst     = BURST_INCR;
+    wgather_ing_amo_visit.wrap_mask = '1;
+    wgather_ing_amo_visit.beats     = 7'd1;
+    wgather_ing_amo_visit.last      = 1'b1;
+    wgather_ing_amo_visit.amo       = 1'b1;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       second_valid_q <= 1'b0;
     end else if (first_fire || second_fire) begin
-      second_valid_q <= first_fire;
+      second_valid_q <= first_fire && !image_amo_q;
     end
   end
 
@@ -329,9 +414,7 @@ module frb_ing_wgather
     if (first_fire) begin
       second_hdr_q  <= image_hdr;
       second_strb_q <= image_strb_q[STRB_W+:STRB_W];
-      for (int b = 0; b < STRB_W; b++) begin
-        second_data_q[b*8+:8] <= image_strb_q[STRB_W+b] ? image_data_q[(STRB_W+b)*8+:8] : 8'h00;
-      end
+      second_data_q <= image_half_data[1];
     end
   end
 

@@ -24,7 +24,7 @@ module frb_order_tracker
 
     // Slice responses, always accepted
     input logic xbar_trk_rsp_valid,
-    /* verilator lint_off UNUSEDSIGNAL */  // the crossbar has already routed on dst, and both halves always come
+    /* verilator lint_off UNUSEDSIGNAL */  // the crossbar has already routed on dst, and the slots count their own beats
     input rsp_t xbar_trk_rsp,
     /* verilator lint_on UNUSEDSIGNAL */
 
@@ -64,6 +64,7 @@ module frb_order_tracker
   logic       [  RD_SLOTS-1:0][  RD_TAG_W-1:0] slot_wait_slot_q;
   logic       [  RD_SLOTS-1:0]                 slot_tail_q;
   logic       [  RD_SLOTS-1:0]                 slot_sent_q;
+  logic       [  RD_SLOTS-1:0]                 slot_amo_q;
 
   // Read slot allocation
   logic       [  RD_TAG_W-1:0]                 alloc_slot;
@@ -80,6 +81,7 @@ module frb_order_tracker
   // Slice responses
   logic                                        rsp_data;
   logic                                        rsp_ack;
+  logic                                        rsp_wr_ack;
   logic       [  RD_TAG_W-1:0]                 rsp_slot;
   logic                                        rsp_error;
 
@@ -185,6 +187,9 @@ module frb_order_tracker
   assign rsp_ack   = xbar_trk_rsp_valid && !xbar_trk_rsp.is_data;
   assign rsp_slot  = xbar_trk_rsp.rd_tag;
   assign rsp_error = (xbar_trk_rsp.resp != RESP_OKAY);
+
+  // The one beat of an AtomicLoad also acknowledges its write entry
+  assign rsp_wr_ack = rsp_ack || (rsp_data && slot_amo_q[rsp_slot]);
 
   // Find the slots whose next beat can go
   always_comb begin
@@ -296,6 +301,7 @@ module frb_order_tracker
       slot_wait_slot_q <= '0;
       slot_tail_q      <= '0;
       slot_sent_q      <= '0;
+      slot_amo_q       <= '0;
     end else begin
       for (int s = 0; s < RD_SLOTS; s++) begin
         if (slot_valid_q[s] && slot_sent_q[s] && (slot_err_q[s] || (&slot_arrived_q[s]))) begin
@@ -332,7 +338,12 @@ module frb_order_tracker
         slot_last_q[alloc_slot]      <= ing_trk_rd.last;
         slot_err_q[alloc_slot]       <= ing_trk_rd.err;
         slot_resp_q[alloc_slot]      <= RESP_OKAY;
+        slot_amo_q[alloc_slot]       <= ing_trk_rd.amo;
         slot_arrived_q[alloc_slot]   <= '0;
+        // An AtomicLoad gets only the half that holds its operand
+        if (ing_trk_rd.amo) begin
+          slot_arrived_q[alloc_slot][!ing_trk_rd.offset[LINE_OFF_W-1]] <= 1'b1;
+        end
         slot_wait_q[alloc_slot]      <= alloc_wait_live;
         slot_wait_slot_q[alloc_slot] <= alloc_wait_slot;
         slot_tail_q[alloc_slot]      <= 1'b1;
@@ -436,7 +447,7 @@ module frb_order_tracker
     for (int e = 0; e < WR_ENTRIES; e++) begin
       entry_report[e] = ing_trk_wvisit_valid && (ing_trk_wvisit.entry == WR_TAG_W'(e)) &&
           !entry_no_ack_q[e];
-      entry_ack[e] = rsp_ack && (xbar_trk_rsp.wr_tag == WR_TAG_W'(e));
+      entry_ack[e] = rsp_wr_ack && (xbar_trk_rsp.wr_tag == WR_TAG_W'(e));
     end
   end
 
@@ -517,7 +528,7 @@ module frb_order_tracker
       if (ing_trk_wvisit_valid && ing_trk_wvisit.last) begin
         entry_sent_q[ing_trk_wvisit.entry] <= 1'b1;
       end
-      if (rsp_ack && rsp_error) begin
+      if (rsp_wr_ack && rsp_error) begin
         entry_err_q[xbar_trk_rsp.wr_tag] <= 1'b1;
       end
       if (b_push) begin

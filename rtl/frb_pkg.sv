@@ -193,7 +193,9 @@ package frb_pkg;
     part_mode_t           mode;
   } dop_t;
 
-  // Ingress to order tracker: one read visit, given a slot
+  // Ingress to order tracker: one read visit, given a slot. An AtomicLoad
+  // sets amo, and its slice answers with one beat that also acknowledges
+  // its write entry.
   typedef struct packed {
     logic [AXI_ID_W-1:0]   id;
     logic [LINE_OFF_W-1:0] offset;
@@ -203,6 +205,7 @@ package frb_pkg;
     logic [6:0]            beats;
     logic                  last;
     logic                  err;
+    logic                  amo;
   } rd_visit_t;
 
   // Ingress to order tracker: one write burst, given an entry

@@ -47,8 +47,18 @@ module frb_axi_ingress_chk
   logic                     second_due_q;
   op_hdr_t                  first_hdr_q;
   logic    [WR_ENTRIES-1:0] entry_open_q;
+  logic                     req_slot;
+  /* verilator lint_off UNUSEDSIGNAL */  // the padding of the argument is not checked
+  amo_arg_t                 req_amo;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic    [    STRB_W-1:0] amo_strb;
 
   assign req_fire = ing_xbar_req_valid && xbar_ing_req_ready;
+  assign req_amo = amo_arg_t'(ing_xbar_req_flit.hdr.arg);
+  assign req_slot = (ing_xbar_req_flit.hdr.kind == OP_READ) ||
+      ((ing_xbar_req_flit.hdr.kind == OP_ATOMIC) && req_amo.load);
+  assign amo_strb = STRB_W'(((33'd1 << (1 << req_amo.size)) - 1'b1) <<
+      req_amo.offset[LINE_OFF_W-2:0]);
 
   // Track the write pairs and open entries
   always_ff @(posedge clk or negedge rst_n) begin
@@ -116,7 +126,18 @@ module frb_axi_ingress_chk
       ing_xbar_req_flit.half && ing_xbar_req_flit.last && (ing_xbar_req_flit.hdr == first_hdr_q));
   a_no_stray_second :
   assert property (@(posedge clk) disable iff (!rst_n)
-    ing_xbar_req_valid && !second_due_q |-> !ing_xbar_req_flit.half);
+    ing_xbar_req_valid && !second_due_q && (ing_xbar_req_flit.hdr.kind != OP_ATOMIC) |->
+      !ing_xbar_req_flit.half);
+
+  // An atomic is one aligned flit in the half of its operand
+  a_atomic_shape :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ing_xbar_req_valid && (ing_xbar_req_flit.hdr.kind == OP_ATOMIC) |->
+      ing_xbar_req_flit.last && !ing_xbar_req_flit.hdr.full &&
+      (ing_xbar_req_flit.half == req_amo.offset[LINE_OFF_W-1]) &&
+      (req_amo.op inside {AMO_ADD, AMO_SMAX, AMO_UMAX}) &&
+      ((req_amo.offset & ((6'd1 << req_amo.size) - 6'd1)) == '0) &&
+      (ing_xbar_req_flit.strb == amo_strb));
   a_full_means_all_strobes :
   assert property (@(posedge clk) disable iff (!rst_n)
     ing_xbar_req_valid && (ing_xbar_req_flit.hdr.kind == OP_WRITE) &&
@@ -126,12 +147,11 @@ module frb_axi_ingress_chk
   a_read_slot_with_flit :
   assert property (@(posedge clk) disable iff (!rst_n)
     ing_trk_rd_valid && trk_ing_rd_ready && !ing_trk_rd.err |->
-      req_fire && (ing_xbar_req_flit.hdr.kind == OP_READ) &&
-      (ing_xbar_req_flit.hdr.rd_tag == trk_ing_rd_slot));
+      req_fire && req_slot && (ing_xbar_req_flit.hdr.rd_tag == trk_ing_rd_slot) &&
+      (ing_trk_rd.amo == (ing_xbar_req_flit.hdr.kind == OP_ATOMIC)));
   a_read_flit_with_slot :
   assert property (@(posedge clk) disable iff (!rst_n)
-    req_fire && (ing_xbar_req_flit.hdr.kind == OP_READ) |->
-      ing_trk_rd_valid && trk_ing_rd_ready && !ing_trk_rd.err);
+    req_fire && req_slot |-> ing_trk_rd_valid && trk_ing_rd_ready && !ing_trk_rd.err);
   a_visit_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
     visit_valid && !visit_take |=> visit_valid && $stable(

@@ -31,6 +31,7 @@ module frb_order_tracker_chk
     input logic      [  RD_SLOTS-1:0][         1:0] slot_arrived_q,
     input logic      [  RD_SLOTS-1:0]               slot_err_q,
     input logic      [  RD_SLOTS-1:0]               slot_sent_q,
+    input logic      [  RD_SLOTS-1:0]               slot_amo_q,
     input logic                                     issue,
     input logic                                     cur_valid_q,
     input logic      [  RD_TAG_W-1:0]               sel_slot,
@@ -199,7 +200,7 @@ module frb_order_tracker_chk
       !slot_arrived_q[xbar_trk_rsp.rd_tag][xbar_trk_rsp.half]);
   a_ack_open_entry :
   assert property (@(posedge clk) disable iff (!rst_n)
-    xbar_trk_rsp_valid && !xbar_trk_rsp.is_data |->
+    xbar_trk_rsp_valid && (!xbar_trk_rsp.is_data || slot_amo_q[xbar_trk_rsp.rd_tag]) |->
       entry_valid_q[xbar_trk_rsp.wr_tag] && !entry_no_ack_q[xbar_trk_rsp.wr_tag] &&
       (entry_open_q[xbar_trk_rsp.wr_tag] != '0));
   a_report_live_entry :
@@ -251,6 +252,7 @@ bind frb_order_tracker frb_order_tracker_chk u_chk (
     .slot_arrived_q      (slot_arrived_q),
     .slot_err_q          (slot_err_q),
     .slot_sent_q         (slot_sent_q),
+    .slot_amo_q          (slot_amo_q),
     .issue               (issue),
     .cur_valid_q         (cur_valid_q),
     .sel_slot            (sel_slot),

@@ -22,6 +22,9 @@ module tb_ports;
     bit                           lock;
     bit                           w_first;
     bit                           refused;
+    bit                           amo;
+    bit                           amo_load;
+    amo_op_e                      amo_op;
     int                           rd_beats;
     longint unsigned              beat_addr [$];
     int                           beat_low  [$];
@@ -41,7 +44,7 @@ module tb_ports;
     int                           entry;
 
     // Work out beats, lanes and line visits from the AXI address rules
-    function void build();
+    function void build(int lane_w);
       longint unsigned bytes;
       longint unsigned aligned;
       longint unsigned wrap_bytes;
@@ -55,7 +58,12 @@ module tb_ports;
           (burst_len == 16))) || ((kind == 2) && ((addr % bytes) != 0));
       rd_beats = is_write ? 0 : burst_len;
       if (is_write && (atop != 0)) begin
-        refused = 1;
+        amo = ((atop[5:4] == 2'b01) || (atop[5:4] == 2'b10)) && (atop[3] == 0) &&
+            ((atop[2:0] == 3'b000) || (atop[2:0] == 3'b100) || (atop[2:0] == 3'b110)) &&
+            (len == 0) && (size <= 3) && (kind == 1) && ((addr % bytes) == 0) && (size >= lane_w);
+        amo_load = (atop[5:4] == 2'b10);
+        amo_op = (atop[2:0] == 3'b100) ? AMO_SMAX : (atop[2:0] == 3'b110) ? AMO_UMAX : AMO_ADD;
+        refused = !amo;
         if (atop[5:4] == 2'b10) begin
           rd_beats = burst_len;
         end else if (atop[5:4] == 2'b11) begin
@@ -102,7 +110,7 @@ module tb_ports;
       return $sformatf(
           "burst %0d (%s ID %0h addr %h len %0d size %0d type %0d atop %h)",
           serial,
-          is_write ? "write" : "read",
+          is_write ? ((atop != 0) ? (amo ? "atomic" : "refused atomic") : "write") : "read",
           id,
           addr,
           len,
@@ -122,7 +130,7 @@ module tb_ports;
       for (int n = 0; n <= len; n++) begin
         v = beat_visit[n];
         for (int k = beat_low[n]; k <= beat_high[n]; k++) begin
-          if (wstrb[n][k]) begin
+          if (wstrb[n][k] || amo) begin
             byte_index = int'(beat_addr[n] % 64) / 32 * 32 + k;
             visit_data[v][byte_index*8+:8] = wdata[n][k*8+:8];
             visit_strb[v][byte_index] = 1'b1;
@@ -177,8 +185,6 @@ module tb_ports;
   logic                       xbar_trk_rsp_valid;
   rsp_t                       xbar_trk_rsp;
   part_mode_t [NUM_PARTS-1:0] regs_ing_part_mode;
-
-  assign regs_ing_part_mode = '0;
 
   frb_axi_ingress #(
       .PORT(0)
@@ -268,10 +274,15 @@ module tb_ports;
   int           phase;
   logic         enabled_before;
   int           aw_serial;
+  int           atomic_pct;
+  int           amo_id_next;
+  int           amo_flits;
 
   // Slice model state
   typedef struct {
     bit              is_read;
+    bit              amo_load;
+    int              amo_half;
     int              slot;
     int              entry;
     longint unsigned la;
@@ -362,17 +373,33 @@ module tb_ports;
     if ((b.kind == 2) && (chance(95) != 0)) begin
       b.addr = b.addr & ~((64'd1 << b.size) - 1);
     end
-    if (b.is_write && (chance(6) != 0)) begin
-      pick = $urandom_range(9);
-      b.atop = (pick == 0) ? 'h10 : (pick == 1) ? 'h14 : (pick == 2) ? 'h20 : (pick == 3) ? 'h26 :
-          (pick == 4) ? 'h30 : (pick == 5) ? 'h31 : (pick == 6) ? 'h1b : (pick == 7) ? 'h2f :
-          (pick == 8) ? 'h35 : 'h3f;
-      b.kind = 1;
-      b.len = $urandom_range(3);
-      b.size = $urandom_range(3);
-      b.id = 8'(8'h80 + serial % 64);
+    if (b.is_write && (chance(atomic_pct) != 0)) begin
+      random_atomic(b);
     end
     return b;
+  endfunction
+
+  // Turn a write into an atomic, mostly one that is performed. Atomic IDs
+  // cycle through 128 values, more than can be outstanding, so that no two
+  // outstanding atomics share an ID.
+  function automatic void random_atomic(burst_c b);
+    int pick;
+    int supported[6] = '{'h10, 'h14, 'h16, 'h20, 'h24, 'h26};
+    int refused[12] = '{'h11, 'h15, 'h17, 'h18, 'h1b, 'h24 | 'h08, 'h2f, 'h30, 'h31, 'h35, 'h3f,
+                        'h12};
+    if (chance(75) != 0) begin
+      b.atop = supported[$urandom_range(5)];
+    end else begin
+      b.atop = refused[$urandom_range(11)];
+    end
+    b.kind = (chance(95) != 0) ? 1 : $urandom_range(2);
+    b.len  = (chance(85) != 0) ? 0 : $urandom_range(1, 3);
+    b.size = (chance(90) != 0) ? $urandom_range(3) : $urandom_range(4, 5);
+    if (chance(90) != 0) begin
+      b.addr = b.addr & ~((64'd1 << b.size) - 1);
+    end
+    b.id = 8'(8'h80 + amo_id_next);
+    amo_id_next = (amo_id_next + 1) % 128;
   endfunction
 
   // Fill in write data and strobes, sometimes outside the beat's lanes
@@ -397,7 +424,8 @@ module tb_ports;
   endfunction
 
   function automatic burst_c make_burst(bit is_write, logic [7:0] id, longint unsigned addr,
-                                        int len, int size, int kind, int atop = 0, bit w_first = 0);
+                                        int len, int size, int kind, int atop = 0, bit w_first = 0,
+                                        int user = 3);
     burst_c b;
     b = new();
     b.serial = bursts.size();
@@ -408,14 +436,14 @@ module tb_ports;
     b.size = size;
     b.kind = kind;
     b.atop = atop;
-    b.user = 3;
+    b.user = user;
     b.w_first = w_first;
     return b;
   endfunction
 
   function automatic void add_burst(burst_c b);
     b.serial = bursts.size();
-    b.build();
+    b.build(int'(regs_ing_part_mode[b.user].lane_w));
     if (b.is_write) begin
       random_data(b);
       b.gather();
@@ -464,6 +492,50 @@ module tb_ports;
     add_burst(make_burst(1, 8'h93, base + 6032, 2, 2, 1, 'h30));
     add_burst(make_burst(1, 8'h94, base + 6048, 0, 2, 1, 'h3f));
     add_burst(make_burst(1, 8'h95, base + 6056, 1, 2, 1, 'h05));
+
+    // Every performed atomic at every size, in both halves, with lane widths
+    // of 8, 16 and 32 bits (partitions 0, 1 and 2)
+    begin
+      int atops[6] = '{'h10, 'h14, 'h16, 'h20, 'h24, 'h26};
+      int serial;
+      serial = 0;
+      foreach (atops[i]) begin
+        for (int size = 0; size < 4; size++) begin
+          for (int part = 0; part < 3; part++) begin
+            add_burst(make_burst(1, 8'(8'hA0 + serial % 64),
+                                 base + 12288 + 64 * serial + 8 * (serial % 8), 0, size, 1,
+                                 atops[i], 0, part));
+            serial++;
+          end
+        end
+      end
+    end
+
+    // Atomics that break a rule: length, size, burst, alignment, lane width,
+    // big-endian and the operations that are not performed
+    add_burst(make_burst(1, 8'hE0, base + 20000, 1, 2, 1, 'h10));
+    add_burst(make_burst(1, 8'hE1, base + 20064, 1, 3, 1, 'h20));
+    add_burst(make_burst(1, 8'hE2, base + 20128, 0, 4, 1, 'h24));
+    add_burst(make_burst(1, 8'hE3, base + 20192, 0, 5, 1, 'h16));
+    add_burst(make_burst(1, 8'hE4, base + 20256, 0, 2, 0, 'h20));
+    add_burst(make_burst(1, 8'hE5, base + 20320, 0, 2, 2, 'h10));
+    add_burst(make_burst(1, 8'hE6, base + 20384 + 2, 0, 2, 1, 'h26));
+    add_burst(make_burst(1, 8'hE7, base + 20448 + 4, 0, 3, 1, 'h14));
+    add_burst(make_burst(1, 8'hE8, base + 20512, 0, 0, 1, 'h20, 0, 1));
+    add_burst(make_burst(1, 8'hE9, base + 20576, 0, 1, 1, 'h10, 0, 2));
+    add_burst(make_burst(1, 8'hEA, base + 20640, 0, 0, 1, 'h16, 0, 5));
+    add_burst(make_burst(1, 8'hEB, base + 20704, 0, 2, 1, 'h18));
+    add_burst(make_burst(1, 8'hEC, base + 20768, 0, 2, 1, 'h28));
+    add_burst(make_burst(1, 8'hED, base + 20832, 0, 2, 1, 'h21));
+    add_burst(make_burst(1, 8'hEE, base + 20896, 0, 2, 1, 'h25));
+    add_burst(make_burst(1, 8'hEF, base + 20960, 0, 2, 1, 'h17));
+    add_burst(make_burst(1, 8'hF0, base + 21024, 0, 2, 1, 'h31));
+    add_burst(make_burst(1, 8'hF1, base + 21088, 0, 2, 1, 'h30));
+
+    // An AtomicLoad between reads of its own ID keeps its place
+    add_burst(make_burst(0, 8'hF2, base + 22000, 7, 5, 1));
+    add_burst(make_burst(1, 8'hF2, base + 22528 + 40, 0, 3, 1, 'h20));
+    add_burst(make_burst(1, 8'hF2, base + 22592, 0, 2, 1, 'h10));
     for (int i = 0; i < 6; i++) begin
       add_burst(make_burst(0, 8'd10, base + 8192 + 64 * i, 1, 5, 1));
     end
@@ -661,6 +733,8 @@ module tb_ports;
           check_read_flit(f);
         end else if (f.hdr.kind == OP_WRITE) begin
           check_write_flit(f);
+        end else if (f.hdr.kind == OP_ATOMIC) begin
+          check_atomic_flit(f);
         end else begin
           fail($sformatf("unexpected op kind %0d", f.hdr.kind));
         end
@@ -712,6 +786,7 @@ module tb_ports;
     slot_busy[f.hdr.rd_tag] = 1;
     b.visit_err[v] = (chance(rsp_err_pct) != 0);
     op.is_read = 1;
+    op.amo_load = 0;
     op.slot = int'(f.hdr.rd_tag);
     op.entry = 0;
     op.la = longint'(f.hdr.la);
@@ -788,6 +863,7 @@ module tb_ports;
     if (f.half) begin
       slice_op_t op;
       op.is_read = 0;
+      op.amo_load = 0;
       op.slot = 0;
       op.entry = int'(f.hdr.wr_tag);
       op.la = longint'(f.hdr.la);
@@ -797,6 +873,86 @@ module tb_ports;
       op.owner = b;
       slice_ops.push_back(op);
     end
+  endtask
+
+  // Check an ATOMIC flit against its AW and W beat, and queue its answer
+  task automatic check_atomic_flit(req_flit_t f);
+    burst_c b;
+    int v;
+    int half;
+    amo_arg_t arg;
+    slice_op_t op;
+    logic [STRB_W-1:0] exp_strb;
+    logic [DATA_W-1:0] exp_data;
+    if (second_due) begin
+      fail("atomic flit between the halves of a write");
+    end
+    if (write_flits.size() == 0) begin
+      fail($sformatf("unexpected atomic flit for line %0h", f.hdr.la));
+      return;
+    end
+    b = write_flits.pop_front();
+    v = write_flit_visit.pop_front();
+    arg = amo_arg_t'(f.hdr.arg);
+    half = int'(b.addr % 64) / 32;
+    if (!b.amo) begin
+      fail($sformatf("%s sent to a slice as an atomic", b.describe()));
+      return;
+    end
+    if ((longint'(f.hdr.la) != b.visit_la[v]) || (int'(f.hdr.part) != b.user) ||
+        (int'(f.hdr.wr_tag) != b.entry) || f.hdr.full || (int'(f.half) != half) || !f.last ||
+        (arg.op != b.amo_op) || (int'(arg.size) != b.size) || (arg.load != b.amo_load) ||
+        (int'(arg.offset) != int'(b.addr % 64))) begin
+      fail($sformatf(
+           "%s: atomic flit la %0h part %0d tag %0d half %0d last %0d op %0d size %0d load %0d offset %0d",
+           b.describe(),
+           f.hdr.la,
+           f.hdr.part,
+           f.hdr.wr_tag,
+           f.half,
+           f.last,
+           arg.op,
+           arg.size,
+           arg.load,
+           arg.offset
+           ));
+    end
+    exp_strb = b.visit_strb[v][half*STRB_W+:STRB_W];
+    exp_data = b.visit_data[v][half*DATA_W+:DATA_W];
+    if (f.strb != exp_strb) begin
+      fail($sformatf("%s: atomic strobes %h, expected %h", b.describe(), f.strb, exp_strb));
+    end
+    for (int k = 0; k < STRB_W; k++) begin
+      if (exp_strb[k] && (f.data[k*8+:8] !== exp_data[k*8+:8])) begin
+        fail($sformatf(
+             "%s: operand byte %0d %h, expected %h",
+             b.describe(),
+             k,
+             f.data[k*8+:8],
+             exp_data[k*8+:8]
+             ));
+      end
+    end
+    amo_flits++;
+    op.is_read = 0;
+    op.amo_load = b.amo_load;
+    op.amo_half = half;
+    op.slot = 0;
+    if (b.amo_load) begin
+      if (slot_busy[f.hdr.rd_tag]) begin
+        fail($sformatf("read slot %0d used twice", f.hdr.rd_tag));
+      end
+      slot_busy[f.hdr.rd_tag] = 1;
+      op.slot = int'(f.hdr.rd_tag);
+    end
+    op.entry = int'(f.hdr.wr_tag);
+    op.la = longint'(f.hdr.la);
+    op.err = (chance(rsp_err_pct) != 0);
+    b.visit_err[v] = op.err;
+    op.half_next = 0;
+    op.due = cycle + op_delay();
+    op.owner = b;
+    slice_ops.push_back(op);
   endtask
 
   // Slice model: answer one op beat a cycle, in any order
@@ -836,9 +992,16 @@ module tb_ports;
             slice_ops.delete(i);
           end
         end else begin
-          r.is_data = 1'b0;
+          // An AtomicLoad answers with one beat, the old half of its operand
+          r.is_data = slice_ops[i].amo_load;
           r.wr_tag = WR_TAG_W'(slice_ops[i].entry);
           r.last = 1'b1;
+          if (slice_ops[i].amo_load) begin
+            r.half = 1'(slice_ops[i].amo_half);
+            r.rd_tag = RD_TAG_W'(slice_ops[i].slot);
+            r.data = line_half(slice_ops[i].la, slice_ops[i].amo_half);
+            slot_busy[slice_ops[i].slot] = 0;
+          end
           slice_ops[i].owner.acks++;
           if (slice_ops[i].err) begin
             slice_ops[i].owner.ack_err = 1;
@@ -1067,6 +1230,16 @@ module tb_ports;
     if (!$value$plusargs("max_delay=%d", max_delay)) max_delay = 4;
     if (!$value$plusargs("long_delay=%d", long_delay_pct)) long_delay_pct = 10;
     if (!$value$plusargs("latency=%d", fixed_latency)) fixed_latency = 0;
+    if (!$value$plusargs("atomics=%d", atomic_pct)) atomic_pct = 6;
+    amo_id_next = 0;
+    amo_flits = 0;
+
+    // Give each partition a lane width; the directed list relies on p mod 3
+    for (int p = 0; p < NUM_PARTS; p++) begin
+      regs_ing_part_mode[p].lane_w = lane_w_e'((test_name == "directed") ? p % 3 :
+                                               $urandom_range(2));
+      regs_ing_part_mode[p].add_mode = add_mode_e'($urandom_range(2));
+    end
     if (test_name == "latency") begin
       req_stall_pct = 0;
       resp_stall_pct = 0;
@@ -1115,7 +1288,8 @@ module tb_ports;
       if (first_rvalid_cycle - first_rsp_cycle > 1) fail("tracker takes more than its one cycle");
     end
 
-    $display("tb_ports: %0d responses checked, %0d errors, %0d cycles", done_count, errors, cycle);
+    $display("tb_ports: %0d responses checked, %0d atomics sent to slices, %0d errors, %0d cycles",
+             done_count, amo_flits, errors, cycle);
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin
