@@ -7,6 +7,8 @@ rtl/frb_axi_ingress.sv
 rtl/frb_data_array.sv
 rtl/frb_ing_rsplit.sv
 rtl/frb_ing_wgather.sv
+rtl/frb_maint_walker.sv
+rtl/frb_maint.sv
 rtl/frb_mem_if.sv
 rtl/frb_mshr.sv
 rtl/frb_op_pool.sv
