@@ -17,3 +17,4 @@ rtl/chk/frb_regs_chk.sv
 rtl/chk/frb_tag_pipe_chk.sv
 rtl/chk/frb_top_chk.sv
 rtl/chk/frb_wbb_chk.sv
+rtl/chk/frb_maint_chk.sv
