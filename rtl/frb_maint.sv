@@ -73,7 +73,7 @@ module frb_maint
   maint_op_e                 cur_op_q;
   logic                      cur_range_q;
   logic        [ PART_W-1:0] cur_part_q;
-  logic        [   LA_W-1:0] cur_end_q;
+  logic        [   LA_W-1:0] cur_last_q;
   maint_cmd_t                src_cmd;
   logic                      src_empty;
   logic                      load;
@@ -333,12 +333,12 @@ module frb_maint
       cur_op_q    <= MNT_CLEAN;
       cur_range_q <= 1'b0;
       cur_part_q  <= '0;
-      cur_end_q   <= '0;
+      cur_last_q  <= '0;
     end else if (load) begin
       cur_op_q    <= src_cmd.op;
       cur_range_q <= src_cmd.by_range;
       cur_part_q  <= src_cmd.part;
-      cur_end_q   <= src_cmd.end_la;
+      cur_last_q  <= src_cmd.end_la - 1'b1;
     end
   end
 
@@ -368,7 +368,7 @@ module frb_maint
         .mnt_wlk_by_range     (cur_range_q),
         .mnt_wlk_op           (cur_op_q),
         .mnt_wlk_part         (cur_part_q),
-        .mnt_wlk_end_la       (cur_end_q),
+        .mnt_wlk_last_la      (cur_last_q),
         .mnt_wlk_clear        (state_q == C_DONE),
         .wlk_slc_req_valid    (mnt_slc_req_valid[s]),
         .slc_wlk_req_ready    (slc_mnt_req_ready[s]),

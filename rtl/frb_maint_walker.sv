@@ -18,7 +18,7 @@ module frb_maint_walker
     input logic              mnt_wlk_by_range,
     input maint_op_e         mnt_wlk_op,
     input logic [PART_W-1:0] mnt_wlk_part,
-    input logic [  LA_W-1:0] mnt_wlk_end_la,
+    input logic [  LA_W-1:0] mnt_wlk_last_la,
     input logic              mnt_wlk_clear,
 
     // Ops into the slice's maintenance channel
@@ -58,8 +58,9 @@ module frb_maint_walker
   logic                        step;
   logic        [  GROUP_W-1:0] group;
   logic        [     LA_W-1:0] line_la;
-  logic        [    GROUP_W:0] next_pos;
-  logic        [     LA_W-1:0] next_la;
+  logic        [  GROUP_W-1:0] next_pos;
+  logic        [  GROUP_W-1:0] last_group;
+  logic                        last_in_range;
   logic                        range_more;
   logic                        part_more;
   logic                        more;
@@ -101,13 +102,15 @@ module frb_maint_walker
     wlk_slc_req_flit.last     = 1'b1;
   end
 
-  // Next position; a range walk ends when the next group starts at or past the end
-  assign next_pos = {1'b0, pos_q} + 1'b1;
-  assign next_la = own_line(next_pos[GROUP_W-1:0]);
-  assign range_more = ({next_pos, 2'b00} < {1'b0, mnt_wlk_end_la});
+  // Step to the next group. Only the group of the last line can hold a line past
+  // the end, and the walk goes on while the position is below that group.
+  assign next_pos = pos_q + 1'b1;
+  assign last_group = mnt_wlk_last_la[LA_W-1:SLICE_W];
+  assign last_in_range = (own_line(last_group) <= mnt_wlk_last_la);
+  assign range_more = (pos_q < last_group);
   assign part_more = (pos_q[PART_POS_W-1:0] != '1);
   assign more = mnt_wlk_by_range ? range_more : part_more;
-  assign next_offer = !mnt_wlk_by_range || (next_la < mnt_wlk_end_la);
+  assign next_offer = !mnt_wlk_by_range || (next_pos != last_group) || last_in_range;
 
   // First position of a command; the controller never loads an empty range
   assign load_group = mnt_wlk_load_by_range ? mnt_wlk_load_start_la[LA_W-1:SLICE_W] : '0;
@@ -167,8 +170,8 @@ module frb_maint_walker
       pos_q <= '0;
     end else if ((state_q == W_IDLE) && mnt_wlk_load) begin
       pos_q <= load_group;
-    end else if (step && more) begin
-      pos_q <= next_pos[GROUP_W-1:0];
+    end else if (step) begin
+      pos_q <= next_pos;
     end
   end
 
