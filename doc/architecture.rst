@@ -288,8 +288,8 @@ T2 outcomes
      - No free MSHR, every allowed way pending, a dirty victim or a CLEAN
        without a free write-back entry, or a MAINT op on a pending line.
        Replays never allocate, so they are never cancelled. A MAINT op that
-       can need a write-back entry holds one reserved at issue, so it is
-       never cancelled for lack of one.
+       must write back a DIRTY line is cancelled like any other op when no
+       entry is free.
 
 Data stage and data array
 -------------------------
@@ -464,27 +464,75 @@ record on.
 Maintenance
 ===========
 
-The controller runs one command at a time, in arrival order, from four
-origins: software, a slot clear, a slot retire and a ring zeroing. Each slice
-has a walker that issues the command's MAINT ops into its slice's maintenance
-channel. In range scope a walker steps through every line address of the
-range and issues an op for each line that its slice owns. In partition scope
-it issues one op for each set and way, which acts only when the way is valid
-and owned by the partition. Maintenance ops meet the coalescing buffer like
-any other op, and one that meets a pending line is cancelled and re-issued.
+The controller, ``frb_maint``, runs one command at a time, in arrival order,
+from four origins: software, the clear or retire of sketch slot 0, the same
+for slot 1, and the ring zeroing. It holds one walker per slice
+(``frb_maint_walker``), which issues the command's MAINT ops into that slice's
+maintenance channel. Maintenance ops meet the coalescing buffer like any other
+op, and one that meets a pending line is cancelled and re-issued by the slice
+from its own source FIFO, so the walker never sees a cancel.
 
-A walker issues an op that can need a write-back entry (CLEAN,
-CLEAN_INVALIDATE, or a ZERO that can evict a dirty victim) only against an
-entry reserved for it at issue. T2 therefore never cancels a MAINT op for want
-of an entry, and the ops behind it are not killed. This matters during a
-retire, when write-back entries free slowly and each cancel would cost
-several slots. The arbiter caps maintenance at one slot in eight while
+Command queue
+-------------
+
+An engine's command arrives when its ``org_mnt_cmd_valid`` rises, and the
+software command arrives when ``MAINT_CMD`` is written with ``START`` set. The
+queue is a pending bit per origin and a 4 x 4 age matrix that records which of
+two queued origins came first. Commands that arrive in the same cycle queue in
+origin order: slot 0, slot 1, stash, software.
+
+An engine's command is accepted (``mnt_org_cmd_ready``) only when it starts,
+so the controller keeps no copy of a queued command. The engine must hold
+valid and the command stable until then, as the handshake requires. The
+software command stays in the ``MAINT_*`` registers, which refuse writes
+while ``MAINT_STATUS.BUSY`` is set.
+
+The controller steps through four states. In IDLE it waits for a queued
+command and for ``top_mnt_en``, so a command written during the reset walk
+waits there. In LOAD it takes the oldest command from its origin, registers
+its operation, scope, partition and last line (end minus one), and starts the
+walkers. An empty range goes from LOAD straight to DONE and touches no line.
+RUN lasts until every walker is done. DONE pulses ``mnt_org_cmd_done`` of the
+origin, or sets ``MAINT_STATUS.DONE`` and pulses ``mnt_regs_done`` for
+software, and returns the walkers to idle.
+
+Walkers
+-------
+
+In range scope a walker steps through the aligned groups of four lines, from
+the group of the first line to the group of the last. Every group holds one
+line of each slice, and the walker offers its own line, or skips it when it
+lies outside the range at either end. In partition scope it steps through
+every set and way, way fastest, with ``LA[1:0]`` chosen so that the line falls
+in its slice. Each op is acted on only when the way is valid and owned by the
+partition. A walker offers an op in every cycle that its slice accepts one.
+It holds back while 31 of its ops are unacknowledged, more than the 16 that
+the slice queues for one source.
+
+A walker has finished when every op it issued has been acknowledged. At that
+moment it takes a snapshot of its slice's ``slc_mnt_wbb_busy`` and waits until
+every snapshotted entry has gone idle at least once. The command completes
+when all four walkers have done so. This covers entries filled by ordinary
+evictions, because an eviction just ahead of the walker leaves the line's only
+copy in the write-back buffer. An entry is idle for at least one cycle
+between a B and its next allocation, so a busy slice cannot hold a walker
+indefinitely.
+
+An acknowledgement with SLVERR sets ``MAINT_STATUS.ERR`` when the running
+command is software's. The engines have no error input, so their commands
+ignore it.
+
+Write-back entries
+------------------
+
+No write-back entry is reserved for a MAINT op when it is issued. A CLEAN or
+CLEAN_INVALIDATE of a DIRTY line, or a ZERO that evicts a dirty victim, is
+cancelled in T2 when the slice has no free entry, and the maintenance source
+is blocked until an entry frees. The maintenance ops behind it in T0 and T1
+are killed and issued again in order. During a retire, when write-back entries
+free slowly, each cancel costs slots that sketch updates could use (see
+`Throughput`_). The arbiter caps maintenance at one slot in eight while
 another source has ops (see `Op pool and arbitration`_).
-
-A command completes when every walker has finished and every write-back entry
-that was in use in a slice when that slice's walker finished has received its
-B. That includes entries filled by ordinary evictions, because an eviction just
-ahead of the walker leaves the line's only copy in the write-back buffer.
 
 Reset walk
 ==========
@@ -592,8 +640,10 @@ zeroing at enable keeps STASH ops free of tag writes.
 
 AXI traffic, read-response waits at the crossbar and maintenance take slots
 from the same budget. During the retire of a fully dirty bank, write-back
-entries free at about 0.076 a cycle a slice, and each lets one
-CLEAN_INVALIDATE through with its tag-write bubble, about 0.15 of the slots.
+entries free at about 0.076 a cycle a slice. Each lets one CLEAN_INVALIDATE
+through with its tag-write bubble, and the walker's next op is then cancelled
+for want of an entry, about 0.3 of the slots as row R4 of *Fribourg-LLC
+design review* works out.
 Arming a slot costs up to one ZERO in eight slots plus its tag-write bubble,
 about 0.25 of the slots. While either runs, the slots left are fewer than the
 0.925 that Zipf updates at 0.8 and the stash need together, so the update rate
@@ -649,19 +699,22 @@ from the structures that this document names:
      - 600
    * - Stash engine, stream input and record framing
      - 350
-   * - Maintenance controller and its command queue
-     - 300
+   * - Maintenance controller with its queue, software registers and four
+       walkers of 49
+     - 332
    * - Crossbar response arbiters
      - 50
    * - Shared units, block total
-     - 9,900
+     - 9,932
    * - Shared units, per slice
-     - 2,475
+     - 2,483
    * - Slice with its share of the shared units
-     - 12,325
+     - 12,333
 
-The per-slice sketch queues are counted once, in the slice. The estimate is
-about 325 flops a slice over the limit. The candidate cuts are the read-slot
+The per-slice sketch queues are counted once, in the slice. The walkers are
+built in the maintenance controller and counted in its line, while the slice
+line still holds the first plan's allowance for a walker, so the totals are
+slightly high. The estimate is about 333 flops a slice over the limit. The candidate cuts are the read-slot
 fields used only when R is sent, which can move into the slot RAM, single-entry
 skid buffers on W, and the active H3 matrices, which can be read from a RAM
 instead of flops.
@@ -685,6 +738,10 @@ The design differs from its first plan in these points:
   still writes its line.
 * Enabling the ring zeroes its range first, so the stash and sketch targets
   hold from the first record rather than after the first lap.
+* No write-back entry is reserved for a MAINT op at issue. The slice cancels
+  a MAINT op that lacks an entry, as it does any other op.
+* The walkers sit in the maintenance controller, one per slice, rather than
+  in the slices.
 
 The slice's message protocol and its pipeline were model-checked before the
 RTL was written. *Fribourg-LLC protocol models* gives their scope, results and

@@ -130,8 +130,10 @@ Every named test is run by ``make test``.
        walk. Commands written meanwhile wait.
      - ``top_reset_access`` and ``slice_first_cycle`` check that nothing is
        accepted or issued before the walk ends and that an access in the
-       first cycle after it is served. The maintenance command and the arm
-       wait for their units and are not yet covered.
+       first cycle after it is served. ``maint_directed`` and
+       ``maint_reset`` check at unit level that a maintenance command written
+       before the walk ends waits and issues nothing. The top-level case and
+       the arm are not yet covered.
    * - 11
      - Under Zipf 1.1 the hottest flow carries about 10% of digests. Its four
        rows land unevenly on the slices, so the busiest slice holds the
@@ -152,6 +154,8 @@ Every named test is run by ``make test``.
        resource frees. Partition scope issues one op per way.
      - ``dv/top``: throughput across a swap with a full bank retiring,
        measuring the new bank's update rate. Not yet covered.
+       ``maint_random_partition`` checks at unit level one op per set and
+       way in every slice.
    * - 13
      - The op pool's 800 flops allow 33 bits an entry, but its fields need
        about 67 and the strobes 64 more. The block ends near 12,300 to 13,800
@@ -206,7 +210,9 @@ Every named test is run by ``make test``.
        caused it.
      - ``dv/top``: retire while a conflicting partition evicts bank lines,
        with slow write responses; memory checked at once after
-       ``SLOT_IDLE``. Not yet covered.
+       ``SLOT_IDLE``. Not yet covered. At unit level every ``maint_*`` test
+       checks that no command completes before the entries busy at each
+       slice's last acknowledgement have gone idle.
    * - C
      - After a failed fill the line stayed installed in the tags. When the
        MSHR freed, the next read hit and returned the error beats' data with
@@ -288,7 +294,9 @@ Every named test is run by ``make test``.
        entry reserved for it at issue, so it is never cancelled for that
        reason. Maintenance takes at most one slot in eight while another
        source has ops, and still at least one in sixteen while it has work.
-       Lands with maintenance. The slots left during a retire or an arm are
+       The reservation was not built with maintenance. The slice cancels a
+       MAINT op that lacks an entry and blocks the source until one frees,
+       as *Fribourg-LLC architecture* describes under Maintenance. The slots left during a retire or an arm are
        still below what Zipf updates at 0.8 and the stash need, as
        *Fribourg-LLC architecture* states under Throughput.
      - ``dv/top``: throughput across an epoch swap with a full bank

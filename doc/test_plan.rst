@@ -6,7 +6,8 @@ The block is verified at three levels. The top-level testbench drives
 ``frb_top`` through both AXI5 ports, the memory port, the APB port and the two
 stream ports. The slice testbench drives one slice through its crossbar,
 memory-interface and register connections. Unit testbenches cover the ingress
-with the order tracker, the op pool and the register block. Every test is
+with the order tracker, the op pool, the register block and the maintenance
+controller. Every test is
 self-checking and is listed with its seed in a ``tests.txt`` next to its
 testbench, and ``make test`` runs all of them.
 
@@ -87,10 +88,25 @@ comes back intact. ``tb_regs`` drives the register block through APB with
 random event pulses and checks reset values, strobes, refusals, counters and
 the interrupt.
 
+``tb_maint`` stands in for the four slices around the maintenance controller.
+Each slice model accepts ops under random backpressure, acknowledges them in
+issue order after a random delay, answers some range ZEROs with SLVERR, and
+drives write-back entries that rise and fall. The testbench issues commands
+from the three engine channels and through the register window, and keeps
+its own list of the lines or ways that each command must reach in each slice.
+It checks that every one is issued exactly once to its slice and nothing
+else, that commands start and complete in arrival order, that none completes
+before its ops are acknowledged and before every entry busy at a slice's last
+acknowledgement has gone idle, the done pulses, ``MAINT_STATUS`` and
+``STATUS.MAINT_BUSY`` in every cycle, the refusals while busy, empty ranges,
+commands written before ``top_mnt_en``, and a reset in mid-command.
+``maint_rate`` measures the issue rate of a 4,096-line range with the slices
+always ready.
+
 Bound checkers
 --------------
 
-The ten checkers in ``rtl/chk`` hold 129 assertions and are bound in every
+The eleven checkers in ``rtl/chk`` hold 160 assertion statements and are bound in every
 testbench that contains their unit. They cover, among others, one MSHR per
 line, one way per line, victims inside the allowed ways, no fill read while
 the write-back buffer holds the line, no op taken during the reset walk, no
@@ -870,6 +886,12 @@ Maintenance
        reset walk (row 10), and a reset with commands queued
      - The commands wait and start when the walk ends, and reset empties the
        queue
+
+The maintenance controller alone is tested by ``maint_directed``,
+``maint_random``, ``maint_random_no_stall``, ``maint_random_slow``,
+``maint_random_partition``, ``maint_reset`` and ``maint_rate``. They check its
+ports against the rules above with the slices replaced by models, so they do
+not replace the tests in this table.
 
 Throughput targets
 ------------------

@@ -49,7 +49,7 @@ make lint elab mutants test
 
 | Target | What it does |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on the full-size block and on the 64-set layout size |
+| `make lint` | Verilator `-Wall` and slang on the full-size block and on the 64-set layout size, and on the maintenance controller alone until the top level instantiates it |
 | `make test` | Every self-checking test in `dv/*/tests.txt` and `dv/unit/*/tests.txt`, in the simulator and then in Verilator, with assertions on and a random start state; tests in `dv/known_failures.txt` are reported as expected failures |
 | `make elab` | Synthesis reads the whole design and fails on a latch, a combinational loop, or an undriven or multiply driven net |
 | `make mutants` | Runs the 30 deliberate test bugs of `dv/mutants/mutants.tsv`, each on a copy of `rtl/`, against its test |
@@ -85,7 +85,9 @@ stream are not measured, because those engines are not built.
 
 - AXI atomics (AWATOP not zero) complete with SLVERR and change nothing, because the atomic unit and coalescing buffer are not built. `top_atomic` fails for this reason.
 - The sketch and stash engines are not built, so `dig_tready` and `stash_tready` stay low and their registers answer as unmapped addresses. `top_streams` fails for this reason.
-- Maintenance (clean, invalidate, zero) is not built, and its registers answer as unmapped addresses.
+- The maintenance controller (`rtl/frb_maint.sv`, with its walkers) is built and tested on its own (`dv/unit/maint`), but `frb_top` does not instantiate it yet, so the maintenance registers still answer as unmapped addresses and `make lint` checks it as a separate top.
+- No write-back entry is reserved for a maintenance op at issue, unlike the first plan. The slice cancels a CLEAN or CLEAN_INVALIDATE that finds no free entry and blocks the maintenance source, so the retire of a dirty bank takes more issue slots from sketch updates (*Fribourg-LLC design review*, row R4).
+- An engine's maintenance command is accepted only when it starts, so the engine holds valid and the command while it is queued. SLVERR acknowledgements of an engine's command are not reported, because the engines have no error input.
 - The sketch and stash throughput targets and their combined target are not measured, because those engines are not built.
 - `top_fill_bandwidth` fails: fills reach 12.4 GB/s against the required 16 GB/s, because the 256-bit memory read channel caps fills at 12.8 GB/s at 400 MHz.
 - Place and route, the equivalence check of the routed netlist, gate-level simulation and formal proofs have not been run, and their make targets do not exist yet.
