@@ -306,7 +306,7 @@ module frb_maint
       state_q   <= C_IDLE;
       cur_org_q <= '0;
     end else begin
-      case (state_q)
+      unique case (state_q)
         C_IDLE: begin
           if (top_mnt_en && (pending_q != '0)) begin
             state_q   <= C_LOAD;
@@ -321,7 +321,7 @@ module frb_maint
             state_q <= C_DONE;
           end
         end
-        default: begin
+        C_DONE: begin
           state_q <= C_IDLE;
         end
       endcase

@@ -125,7 +125,7 @@ module frb_maint_walker
       offer_q <= 1'b0;
       snap_q  <= '0;
     end else begin
-      case (state_q)
+      unique case (state_q)
         W_IDLE: begin
           if (mnt_wlk_load) begin
             state_q <= W_WALK;
@@ -156,9 +156,6 @@ module frb_maint_walker
           if (mnt_wlk_clear) begin
             state_q <= W_IDLE;
           end
-        end
-        default: begin
-          state_q <= W_IDLE;
         end
       endcase
     end
