@@ -522,6 +522,11 @@ An acknowledgement with SLVERR sets ``MAINT_STATUS.ERR`` when the running
 command is software's. The engines have no error input, so their commands
 ignore it.
 
+The unit holds about 332 flops. The controller has 136, most of them the
+software range registers (68) and the registered last line (34). Each walker
+has 49: a 32-bit position, a 5-bit acknowledgement counter, the 8-bit
+snapshot, its state and the offer bit.
+
 Write-back entries
 ------------------
 
