@@ -30,13 +30,13 @@ module frb_maint
     input logic [NUM_SLICES-1:0][NUM_WBB-1:0] slc_mnt_wbb_busy,
 
     // Register window
-    input  logic                  regs_mnt_acc_valid,
+    input  logic                      regs_mnt_acc_valid,
     /* verilator lint_off UNUSEDSIGNAL */  // byte address bits 1:0 are ignored
-    input  reg_acc_t              regs_mnt_acc,
+    input  reg_acc_t                  regs_mnt_acc,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic                  mnt_regs_acc_ready,
-    output logic [APB_DATA_W-1:0] mnt_regs_acc_rdata,
-    output logic                  mnt_regs_acc_err,
+    output logic                      mnt_regs_acc_ready,
+    output logic     [APB_DATA_W-1:0] mnt_regs_acc_rdata,
+    output logic                      mnt_regs_acc_err,
 
     // Status and events
     output logic mnt_regs_busy,
@@ -48,7 +48,8 @@ module frb_maint
   localparam int ORG_SW = NUM_MNT_ORG;
   localparam int ORG_W = $clog2(NUM_ORG);
   localparam int WORD_W = APB_ADDR_W - 2;
-  localparam int LO_W = 32 - LINE_OFF_W;
+  localparam int LO_W = APB_DATA_W - LINE_OFF_W;
+  localparam int BYTES = APB_DATA_W / 8;
   localparam int HI_W = LA_W - LO_W;
 
   typedef enum logic [1:0] {
@@ -60,59 +61,80 @@ module frb_maint
 
   typedef logic [NUM_ORG-1:0] org_vec_t;
 
-  // Queue in arrival order: older_q[i][j] is set when origin i came before j
-  org_vec_t                  pending_q;
-  org_vec_t                  older_q    [NUM_ORG];
-  org_vec_t                  arrive;
-  org_vec_t                  oldest;
-  logic        [  ORG_W-1:0] oldest_id;
+  // Register layouts
+  typedef struct packed {
+    logic              start;
+    logic [19:0]       reserved_high;
+    logic [PART_W-1:0] part;
+    logic [2:0]        reserved_mid;
+    logic              scope;
+    logic [1:0]        reserved_low;
+    maint_op_e         op;
+  } cmd_reg_t;
+
+  typedef struct packed {
+    logic [28:0] reserved;
+    logic        err;
+    logic        done;
+    logic        busy;
+  } status_reg_t;
+
+  // Queue in arrival order, where older_q[i][j] is set when origin i came before j
+  org_vec_t                     pending_q;
+  org_vec_t                     older_q       [NUM_ORG];
+  org_vec_t                     arrive;
+  org_vec_t                     oldest;
+  logic        [     ORG_W-1:0] oldest_id;
 
   // Running command
-  ctrl_state_e               state_q;
-  logic        [  ORG_W-1:0] cur_org_q;
-  maint_op_e                 cur_op_q;
-  logic                      cur_range_q;
-  logic        [ PART_W-1:0] cur_part_q;
-  logic        [   LA_W-1:0] cur_last_q;
-  maint_cmd_t                src_cmd;
-  logic                      src_empty;
-  logic                      load;
-  logic                      load_walk;
+  ctrl_state_e                  state_q;
+  logic        [     ORG_W-1:0] cur_org_q;
+  maint_op_e                    cur_op_q;
+  logic                         cur_range_q;
+  logic        [    PART_W-1:0] cur_part_q;
+  logic        [      LA_W-1:0] cur_last_q;
+  maint_cmd_t                   src_cmd;
+  logic                         src_empty;
+  logic                         load;
+  logic                         load_walk;
 
   // Software registers
-  maint_op_e                 sw_op_q;
-  logic                      sw_scope_q;
-  logic        [ PART_W-1:0] sw_part_q;
-  logic        [   LA_W-1:0] sw_start_q;
-  logic        [   LA_W-1:0] sw_end_q;
-  logic                      sw_done_q;
-  logic                      sw_err_q;
-  logic                      sw_busy;
+  maint_op_e                    sw_op_q;
+  logic                         sw_scope_q;
+  logic        [    PART_W-1:0] sw_part_q;
+  logic        [      LA_W-1:0] sw_start_q;
+  logic        [      LA_W-1:0] sw_end_q;
+  logic                         sw_done_q;
+  logic                         sw_err_q;
+  logic                         sw_busy;
 
   // Register access
-  logic        [ WORD_W-1:0] acc_word;
-  logic                      is_cmd;
-  logic                      is_start_lo;
-  logic                      is_start_hi;
-  logic                      is_end_lo;
-  logic                      is_end_hi;
-  logic                      is_status;
-  logic                      mapped;
-  logic                      acc_write;
-  logic        [       31:0] cmd_word;
-  logic        [       31:0] start_lo_word;
-  logic        [       31:0] start_hi_word;
-  logic        [       31:0] end_lo_word;
-  logic        [       31:0] end_hi_word;
-  logic        [       31:0] status_word;
-  logic        [       31:0] cur_word;
-  logic        [       31:0] new_word;
-  logic                      sw_start;
+  logic        [    WORD_W-1:0] acc_word;
+  logic                         is_cmd;
+  logic                         is_start_lo;
+  logic                         is_start_hi;
+  logic                         is_end_lo;
+  logic                         is_end_hi;
+  logic                         is_status;
+  logic                         mapped;
+  logic                         acc_write;
+  cmd_reg_t                     cmd_word;
+  /* verilator lint_off UNUSEDSIGNAL */  // reserved bits of a write are dropped
+  cmd_reg_t                     new_cmd;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic        [APB_DATA_W-1:0] start_lo_word;
+  logic        [APB_DATA_W-1:0] start_hi_word;
+  logic        [APB_DATA_W-1:0] end_lo_word;
+  logic        [APB_DATA_W-1:0] end_hi_word;
+  status_reg_t                  status_word;
+  logic        [APB_DATA_W-1:0] cur_word;
+  logic        [APB_DATA_W-1:0] new_word;
+  logic                         sw_start;
 
   // Walkers
   logic        [NUM_SLICES-1:0] wlk_done;
   logic        [NUM_SLICES-1:0] wlk_err;
-  logic                      all_done;
+  logic                         all_done;
 
   // Decode the register access
   assign acc_word = regs_mnt_acc.addr[APB_ADDR_W-1:2];
@@ -127,18 +149,18 @@ module frb_maint
   assign sw_busy = pending_q[ORG_SW] || ((state_q != C_IDLE) && (cur_org_q == ORG_W'(ORG_SW)));
 
   always_comb begin
-    cmd_word        = '0;
-    cmd_word[1:0]   = sw_op_q;
-    cmd_word[4]     = sw_scope_q;
-    cmd_word[10:8]  = sw_part_q;
-    start_lo_word   = {sw_start_q[LO_W-1:0], LINE_OFF_W'(0)};
-    start_hi_word   = 32'(sw_start_q[LA_W-1:LO_W]);
-    end_lo_word     = {sw_end_q[LO_W-1:0], LINE_OFF_W'(0)};
-    end_hi_word     = 32'(sw_end_q[LA_W-1:LO_W]);
-    status_word     = '0;
-    status_word[0]  = sw_busy;
-    status_word[1]  = sw_done_q;
-    status_word[2]  = sw_err_q;
+    cmd_word         = '0;
+    cmd_word.op      = sw_op_q;
+    cmd_word.scope   = sw_scope_q;
+    cmd_word.part    = sw_part_q;
+    start_lo_word    = {sw_start_q[LO_W-1:0], LINE_OFF_W'(0)};
+    start_hi_word    = APB_DATA_W'(sw_start_q[LA_W-1:LO_W]);
+    end_lo_word      = {sw_end_q[LO_W-1:0], LINE_OFF_W'(0)};
+    end_hi_word      = APB_DATA_W'(sw_end_q[LA_W-1:LO_W]);
+    status_word      = '0;
+    status_word.busy = sw_busy;
+    status_word.done = sw_done_q;
+    status_word.err  = sw_err_q;
 
     case (1'b1)
       is_cmd:      cur_word = cmd_word;
@@ -151,9 +173,10 @@ module frb_maint
     endcase
 
     // Keep the bytes whose strobe is low
-    for (int b = 0; b < 4; b++) begin
+    for (int b = 0; b < BYTES; b++) begin
       new_word[b*8+:8] = regs_mnt_acc.strb[b] ? regs_mnt_acc.wdata[b*8+:8] : cur_word[b*8+:8];
     end
+    new_cmd = cmd_reg_t'(new_word);
   end
 
   // Refuse unmapped addresses, status writes and command writes while busy
@@ -172,7 +195,8 @@ module frb_maint
   assign mnt_regs_acc_ready = 1'b1;
   assign mnt_regs_acc_rdata = (regs_mnt_acc_valid && mapped) ? cur_word : '0;
   assign acc_write = regs_mnt_acc_valid && regs_mnt_acc.write && !mnt_regs_acc_err;
-  assign sw_start = acc_write && is_cmd && regs_mnt_acc.strb[3] && regs_mnt_acc.wdata[31];
+  // START counts only when its own byte is written
+  assign sw_start = acc_write && is_cmd && regs_mnt_acc.strb[BYTES-1] && new_cmd.start;
 
   // Write the software registers
   always_ff @(posedge clk or negedge rst_n) begin
@@ -184,18 +208,18 @@ module frb_maint
       sw_end_q   <= '0;
     end else if (acc_write) begin
       if (is_cmd) begin
-        sw_op_q    <= maint_op_e'(new_word[1:0]);
-        sw_scope_q <= new_word[4];
-        sw_part_q  <= new_word[10:8];
+        sw_op_q    <= new_cmd.op;
+        sw_scope_q <= new_cmd.scope;
+        sw_part_q  <= new_cmd.part;
       end
       if (is_start_lo) begin
-        sw_start_q[LO_W-1:0] <= new_word[31:LINE_OFF_W];
+        sw_start_q[LO_W-1:0] <= new_word[APB_DATA_W-1:LINE_OFF_W];
       end
       if (is_start_hi) begin
         sw_start_q[LA_W-1:LO_W] <= new_word[HI_W-1:0];
       end
       if (is_end_lo) begin
-        sw_end_q[LO_W-1:0] <= new_word[31:LINE_OFF_W];
+        sw_end_q[LO_W-1:0] <= new_word[APB_DATA_W-1:LINE_OFF_W];
       end
       if (is_end_hi) begin
         sw_end_q[LA_W-1:LO_W] <= new_word[HI_W-1:0];
@@ -203,7 +227,7 @@ module frb_maint
     end
   end
 
-  // Update DONE and ERR; a start clears both
+  // Set DONE and ERR, which a new start clears
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sw_done_q <= 1'b0;
@@ -221,7 +245,7 @@ module frb_maint
     end
   end
 
-  // Queue new commands; an engine's command arrives when its valid rises
+  // Queue new commands. An engine's command arrives when its valid rises.
   always_comb begin
     for (int o = 0; o < NUM_MNT_ORG; o++) begin
       arrive[o] = org_mnt_cmd_valid[o] && !pending_q[o];
@@ -298,7 +322,7 @@ module frb_maint
 
   assign src_empty = src_cmd.by_range && !(src_cmd.start_la < src_cmd.end_la);
   assign load_walk = load && !src_empty;
-  assign all_done = (wlk_done == '1);
+  assign all_done  = (wlk_done == '1);
 
   // Step the running command
   always_ff @(posedge clk or negedge rst_n) begin

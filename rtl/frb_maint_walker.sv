@@ -3,23 +3,23 @@
 module frb_maint_walker
   import frb_pkg::*;
 #(
-    parameter  int                SETS  = SETS_FULL,
+    parameter  int                 SETS  = SETS_FULL,
     parameter  logic [SLICE_W-1:0] SLICE = '0,
-    localparam int                SET_W = $clog2(SETS)
+    localparam int                 SET_W = $clog2(SETS)
 ) (
     input logic clk,
     input logic rst_n,
 
     // Command from the controller
-    input logic              mnt_wlk_load,
-    input logic              mnt_wlk_load_by_range,
-    input logic [  LA_W-1:0] mnt_wlk_load_start_la,
-    input logic [  LA_W-1:0] mnt_wlk_load_end_la,
-    input logic              mnt_wlk_by_range,
-    input maint_op_e         mnt_wlk_op,
-    input logic [PART_W-1:0] mnt_wlk_part,
-    input logic [  LA_W-1:0] mnt_wlk_last_la,
-    input logic              mnt_wlk_clear,
+    input logic                   mnt_wlk_load,
+    input logic                   mnt_wlk_load_by_range,
+    input logic      [  LA_W-1:0] mnt_wlk_load_start_la,
+    input logic      [  LA_W-1:0] mnt_wlk_load_end_la,
+    input logic                   mnt_wlk_by_range,
+    input maint_op_e              mnt_wlk_op,
+    input logic      [PART_W-1:0] mnt_wlk_part,
+    input logic      [  LA_W-1:0] mnt_wlk_last_la,
+    input logic                   mnt_wlk_clear,
 
     // Ops into the slice's maintenance channel
     output logic      wlk_slc_req_valid,
@@ -27,9 +27,9 @@ module frb_maint_walker
     output req_flit_t wlk_slc_req_flit,
 
     // Acknowledgements and write-back entries of the slice
-    input logic               slc_wlk_rsp_valid,
-    input axi_resp_e          slc_wlk_rsp_resp,
-    input logic [NUM_WBB-1:0] slc_wlk_wbb_busy,
+    input logic                    slc_wlk_rsp_valid,
+    input axi_resp_e               slc_wlk_rsp_resp,
+    input logic      [NUM_WBB-1:0] slc_wlk_wbb_busy,
 
     // Walk finished and its write-back entries drained
     output logic wlk_mnt_done,
@@ -48,27 +48,27 @@ module frb_maint_walker
     W_DONE
   } walk_state_e;
 
-  walk_state_e                 state_q;
-  logic        [  GROUP_W-1:0] pos_q;
-  logic                        offer_q;
-  logic        [    OUT_W-1:0] out_cnt_q;
-  logic        [  NUM_WBB-1:0] snap_q;
+  walk_state_e               state_q;
+  logic        [GROUP_W-1:0] pos_q;
+  logic                      offer_q;
+  logic        [  OUT_W-1:0] out_cnt_q;
+  logic        [NUM_WBB-1:0] snap_q;
 
-  logic                        req_fire;
-  logic                        step;
-  logic        [  GROUP_W-1:0] group;
-  logic        [     LA_W-1:0] line_la;
-  logic        [  GROUP_W-1:0] next_pos;
-  logic        [  GROUP_W-1:0] last_group;
-  logic                        last_in_range;
-  logic                        range_more;
-  logic                        part_more;
-  logic                        more;
-  logic                        next_offer;
-  logic        [  GROUP_W-1:0] load_group;
-  logic        [     LA_W-1:0] load_la;
-  logic                        load_offer;
-  maint_arg_t                  arg;
+  logic                      req_fire;
+  logic                      step;
+  logic        [GROUP_W-1:0] group;
+  logic        [   LA_W-1:0] line_la;
+  logic        [GROUP_W-1:0] next_pos;
+  logic        [GROUP_W-1:0] last_group;
+  logic                      last_in_range;
+  logic                      range_more;
+  logic                      part_more;
+  logic                      more;
+  logic                      next_offer;
+  logic        [GROUP_W-1:0] load_group;
+  logic        [   LA_W-1:0] load_la;
+  logic                      load_offer;
+  maint_arg_t                arg;
 
   // Line of this slice in a group of four
   function automatic logic [LA_W-1:0] own_line(input logic [GROUP_W-1:0] g);
@@ -77,8 +77,8 @@ module frb_maint_walker
 
   assign req_fire = wlk_slc_req_valid && slc_wlk_req_ready;
 
-  // Hold a new op back while the acknowledgement counter is full; an offered
-  // op stays offered because the counter only falls until it is taken
+  // Hold a new op back while the acknowledgement counter is full. An offered op
+  // stays offered, because the counter only falls until the op is taken.
   assign wlk_slc_req_valid = offer_q && (out_cnt_q != '1);
 
   // Step past a taken op, or past a line that lies outside the range
@@ -89,10 +89,10 @@ module frb_maint_walker
   assign line_la = own_line(group);
 
   always_comb begin
-    arg        = '0;
-    arg.op     = mnt_wlk_op;
-    arg.by_way = !mnt_wlk_by_range;
-    arg.way    = pos_q[WAY_W-1:0];
+    arg                       = '0;
+    arg.op                    = mnt_wlk_op;
+    arg.by_way                = !mnt_wlk_by_range;
+    arg.way                   = pos_q[WAY_W-1:0];
 
     wlk_slc_req_flit          = '0;
     wlk_slc_req_flit.hdr.kind = OP_MAINT;
@@ -112,7 +112,7 @@ module frb_maint_walker
   assign more = mnt_wlk_by_range ? range_more : part_more;
   assign next_offer = !mnt_wlk_by_range || (next_pos != last_group) || last_in_range;
 
-  // First position of a command; the controller never loads an empty range
+  // Load the first position. The controller never loads an empty range.
   assign load_group = mnt_wlk_load_by_range ? mnt_wlk_load_start_la[LA_W-1:SLICE_W] : '0;
   assign load_la = own_line(load_group);
   assign load_offer = !mnt_wlk_load_by_range ||

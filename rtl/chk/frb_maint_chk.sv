@@ -12,39 +12,39 @@ module frb_maint_chk
     localparam int NUM_ORG = NUM_MNT_ORG + 1,
     localparam int ORG_W   = $clog2(NUM_ORG)
 ) (
-    input logic                                    clk,
-    input logic                                    rst_n,
-    input logic                                    top_mnt_en,
-    input logic       [NUM_MNT_ORG-1:0]            org_mnt_cmd_valid,
-    input logic       [NUM_MNT_ORG-1:0]            mnt_org_cmd_ready,
-    input maint_cmd_t [NUM_MNT_ORG-1:0]            org_mnt_cmd,
-    input logic       [NUM_MNT_ORG-1:0]            mnt_org_cmd_done,
-    input logic       [ NUM_SLICES-1:0]            mnt_slc_req_valid,
-    input logic       [ NUM_SLICES-1:0]            slc_mnt_req_ready,
-    input req_flit_t  [ NUM_SLICES-1:0]            mnt_slc_req_flit,
-    input logic       [ NUM_SLICES-1:0]            slc_mnt_rsp_valid,
-    input rsp_t       [ NUM_SLICES-1:0]            slc_mnt_rsp,
+    input logic                                      clk,
+    input logic                                      rst_n,
+    input logic                                      top_mnt_en,
+    input logic       [NUM_MNT_ORG-1:0]              org_mnt_cmd_valid,
+    input logic       [NUM_MNT_ORG-1:0]              mnt_org_cmd_ready,
+    input maint_cmd_t [NUM_MNT_ORG-1:0]              org_mnt_cmd,
+    input logic       [NUM_MNT_ORG-1:0]              mnt_org_cmd_done,
+    input logic       [ NUM_SLICES-1:0]              mnt_slc_req_valid,
+    input logic       [ NUM_SLICES-1:0]              slc_mnt_req_ready,
+    input req_flit_t  [ NUM_SLICES-1:0]              mnt_slc_req_flit,
+    input logic       [ NUM_SLICES-1:0]              slc_mnt_rsp_valid,
+    input rsp_t       [ NUM_SLICES-1:0]              slc_mnt_rsp,
     input logic       [ NUM_SLICES-1:0][NUM_WBB-1:0] slc_mnt_wbb_busy,
-    input logic                                    regs_mnt_acc_valid,
-    input reg_acc_t                                regs_mnt_acc,
-    input logic                                    mnt_regs_acc_ready,
-    input logic       [ APB_DATA_W-1:0]            mnt_regs_acc_rdata,
-    input logic                                    mnt_regs_acc_err,
-    input logic                                    mnt_regs_busy,
-    input logic                                    mnt_regs_done,
-    input logic       [    NUM_ORG-1:0]            pending_q,
-    input logic       [    NUM_ORG-1:0]            oldest,
-    input logic       [      ORG_W-1:0]            cur_org_q,
-    input logic                                    load,
-    input logic                                    load_walk,
-    input maint_op_e                               cur_op_q,
-    input logic       [     PART_W-1:0]            cur_part_q,
-    input logic                                    sw_busy,
-    input maint_op_e                               sw_op_q,
-    input logic                                    sw_scope_q,
-    input logic       [     PART_W-1:0]            sw_part_q,
-    input logic       [       LA_W-1:0]            sw_start_q,
-    input logic       [       LA_W-1:0]            sw_end_q
+    input logic                                      regs_mnt_acc_valid,
+    input reg_acc_t                                  regs_mnt_acc,
+    input logic                                      mnt_regs_acc_ready,
+    input logic       [ APB_DATA_W-1:0]              mnt_regs_acc_rdata,
+    input logic                                      mnt_regs_acc_err,
+    input logic                                      mnt_regs_busy,
+    input logic                                      mnt_regs_done,
+    input logic       [    NUM_ORG-1:0]              pending_q,
+    input logic       [    NUM_ORG-1:0]              oldest,
+    input logic       [      ORG_W-1:0]              cur_org_q,
+    input logic                                      load,
+    input logic                                      load_walk,
+    input maint_op_e                                 cur_op_q,
+    input logic       [     PART_W-1:0]              cur_part_q,
+    input logic                                      sw_busy,
+    input maint_op_e                                 sw_op_q,
+    input logic                                      sw_scope_q,
+    input logic       [     PART_W-1:0]              sw_part_q,
+    input logic       [       LA_W-1:0]              sw_start_q,
+    input logic       [       LA_W-1:0]              sw_end_q
 );
 
   localparam int CNT_W = 8;
@@ -63,8 +63,8 @@ module frb_maint_chk
       (regs_mnt_acc.addr[APB_ADDR_W-1:2] >= REG_MAINT_START_LO[APB_ADDR_W-1:2]) &&
       (regs_mnt_acc.addr[APB_ADDR_W-1:2] <= REG_MAINT_END_HI[APB_ADDR_W-1:2]);
 
-  // Count open ops and snapshot the write-back entries at each acknowledgement;
-  // the snapshot of a slice that issues nothing is taken at the start
+  // Count open ops and snapshot the write-back entries at each acknowledgement.
+  // A slice that issues nothing keeps the snapshot taken at the start.
   for (genvar s = 0; s < NUM_SLICES; s++) begin : g_slice
     maint_arg_t req_arg;
 
@@ -87,16 +87,18 @@ module frb_maint_chk
     a_req_held :
     assert property (@(posedge clk) disable iff (!rst_n)
       rst_n && mnt_slc_req_valid[s] && !slc_mnt_req_ready[s] |=>
-        mnt_slc_req_valid[s] && $stable(mnt_slc_req_flit[s]))
+        mnt_slc_req_valid[s] && $stable(
+        mnt_slc_req_flit[s]
+    ))
     else $error("slice %0d op changed before it was taken", s);
 
     a_req_shape :
     assert property (@(posedge clk) disable iff (!rst_n)
       mnt_slc_req_valid[s] |->
         (mnt_slc_req_flit[s].hdr.kind == OP_MAINT) && mnt_slc_req_flit[s].last &&
-        !mnt_slc_req_flit[s].half && (slice_of(mnt_slc_req_flit[s].hdr.la) == SLICE_W'(s)) &&
-        (mnt_slc_req_flit[s].hdr.part == cur_part_q) &&
-        (req_arg.op == cur_op_q))
+        !mnt_slc_req_flit[s].half && (slice_of(
+        mnt_slc_req_flit[s].hdr.la
+    ) == SLICE_W'(s)) && (mnt_slc_req_flit[s].hdr.part == cur_part_q) && (req_arg.op == cur_op_q))
     else $error("slice %0d op is malformed or addressed to another slice", s);
 
     a_req_after_enable :
@@ -104,8 +106,7 @@ module frb_maint_chk
     else $error("slice %0d op before the reset walk ended", s);
 
     a_rsp_expected :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      slc_mnt_rsp_valid[s] |-> (open_q[s] != '0))
+    assert property (@(posedge clk) disable iff (!rst_n) slc_mnt_rsp_valid[s] |-> (open_q[s] != '0))
     else $error("slice %0d acknowledgement with no op open", s);
 
     a_rsp_shape :
@@ -133,7 +134,9 @@ module frb_maint_chk
     a_cmd_held :
     assert property (@(posedge clk) disable iff (!rst_n)
       rst_n && org_mnt_cmd_valid[o] && !mnt_org_cmd_ready[o] |=>
-        org_mnt_cmd_valid[o] && $stable(org_mnt_cmd[o]))
+        org_mnt_cmd_valid[o] && $stable(
+        org_mnt_cmd[o]
+    ))
     else $error("origin %0d dropped or changed its command before it was taken", o);
 
     a_ready_with_valid :
@@ -145,8 +148,7 @@ module frb_maint_chk
   end
 
   a_one_done :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    $onehot0({mnt_org_cmd_done, mnt_regs_done}));
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0({mnt_org_cmd_done, mnt_regs_done}));
 
   a_done_one_cycle :
   assert property (@(posedge clk) disable iff (!rst_n) rst_n && any_done |=> !any_done);
@@ -162,8 +164,7 @@ module frb_maint_chk
 
   // The queue yields exactly one oldest command
   a_oldest_unique :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    (pending_q != '0) |-> $onehot(oldest));
+  assert property (@(posedge clk) disable iff (!rst_n) (pending_q != '0) |-> $onehot(oldest));
 
   a_load_queued :
   assert property (@(posedge clk) disable iff (!rst_n) load |-> pending_q[cur_org_q]);
@@ -188,14 +189,32 @@ module frb_maint_chk
   a_refused_changes_nothing :
   assert property (@(posedge clk) disable iff (!rst_n)
     rst_n && regs_mnt_acc_valid && regs_mnt_acc.write && mnt_regs_acc_err |=>
-      $stable(sw_op_q) && $stable(sw_scope_q) && $stable(sw_part_q) && $stable(sw_start_q) &&
-      $stable(sw_end_q) && !$rose(pending_q[NUM_MNT_ORG]));
+      $stable(
+      sw_op_q
+  ) && $stable(
+      sw_scope_q
+  ) && $stable(
+      sw_part_q
+  ) && $stable(
+      sw_start_q
+  ) && $stable(
+      sw_end_q
+  ) && !$rose(
+      pending_q[NUM_MNT_ORG]
+  ));
 
   a_sw_fields_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    rst_n && sw_busy |=>
-      $stable(sw_op_q) && $stable(sw_scope_q) && $stable(sw_part_q) && $stable(sw_start_q) &&
-      $stable(sw_end_q));
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && sw_busy |=> $stable(
+      sw_op_q
+  ) && $stable(
+      sw_scope_q
+  ) && $stable(
+      sw_part_q
+  ) && $stable(
+      sw_start_q
+  ) && $stable(
+      sw_end_q
+  ));
 
   c_backpressure :
   cover property (@(posedge clk) disable iff (!rst_n)

@@ -14,17 +14,17 @@ module tb_maint;
 
   // One command and what the specification says about it
   class cmd_c;
-    int              serial;
-    int              org;
-    maint_cmd_t      cmd;
-    longint          offer;
-    longint          start_ref;
-    bit              empty;
-    int              expect_ops [NUM_SLICES];
-    int              got_ops    [NUM_SLICES];
-    bit              seen       [longint];
-    bit              had_err;
-    logic [NUM_WBB-1:0] snap    [NUM_SLICES];
+    int                       serial;
+    int                       org;
+    maint_cmd_t               cmd;
+    longint                   offer;
+    longint                   start_ref;
+    bit                       empty;
+    int                       expect_ops    [NUM_SLICES];
+    int                       got_ops       [NUM_SLICES];
+    bit                       seen[longint];
+    bit                       had_err;
+    logic       [NUM_WBB-1:0] snap          [NUM_SLICES];
 
     // Count the lines or ways each slice must see
     function void build();
@@ -52,23 +52,23 @@ module tb_maint;
   logic top_mnt_en = 1'b0;
   always #5 clk = ~clk;
 
-  logic       [NUM_MNT_ORG-1:0]               org_valid;
-  logic       [NUM_MNT_ORG-1:0]               org_ready;
-  maint_cmd_t [NUM_MNT_ORG-1:0]               org_cmd;
-  logic       [NUM_MNT_ORG-1:0]               org_done;
-  logic       [ NUM_SLICES-1:0]               req_valid;
-  logic       [ NUM_SLICES-1:0]               req_ready;
-  req_flit_t  [ NUM_SLICES-1:0]               req_flit;
-  logic       [ NUM_SLICES-1:0]               rsp_valid;
-  rsp_t       [ NUM_SLICES-1:0]               rsp;
-  logic       [ NUM_SLICES-1:0][NUM_WBB-1:0]  wbb_busy;
-  logic                                       acc_valid;
-  reg_acc_t                                   acc;
-  logic                                       acc_ready;
-  logic       [ APB_DATA_W-1:0]               acc_rdata;
-  logic                                       acc_err;
-  logic                                       busy;
-  logic                                       regs_done;
+  logic       [NUM_MNT_ORG-1:0]              org_valid;
+  logic       [NUM_MNT_ORG-1:0]              org_ready;
+  maint_cmd_t [NUM_MNT_ORG-1:0]              org_cmd;
+  logic       [NUM_MNT_ORG-1:0]              org_done;
+  logic       [ NUM_SLICES-1:0]              req_valid;
+  logic       [ NUM_SLICES-1:0]              req_ready;
+  req_flit_t  [ NUM_SLICES-1:0]              req_flit;
+  logic       [ NUM_SLICES-1:0]              rsp_valid;
+  rsp_t       [ NUM_SLICES-1:0]              rsp;
+  logic       [ NUM_SLICES-1:0][NUM_WBB-1:0] wbb_busy;
+  logic                                      acc_valid;
+  reg_acc_t                                  acc;
+  logic                                      acc_ready;
+  logic       [ APB_DATA_W-1:0]              acc_rdata;
+  logic                                      acc_err;
+  logic                                      busy;
+  logic                                      regs_done;
 
   frb_maint #(
       .SETS(SETS)
@@ -112,22 +112,22 @@ module tb_maint;
   int     serial;
   int     issued_cmds;
   int     done_cmds;
-  cmd_c   open_cmds [$];
+  cmd_c   open_cmds         [         $];
   cmd_c   cur;
-  cmd_c   org_open  [NUM_ORG];
+  cmd_c   org_open          [   NUM_ORG];
   longint last_done_cycle;
   longint enable_cycle;
   bit     sw_err_expect;
   bit     sw_open_at_access;
 
   // Slice stand-ins
-  longint ack_at     [NUM_SLICES][$];
-  bit     ack_err    [NUM_SLICES][$];
-  longint last_ack   [NUM_SLICES];
-  int     wbb_left   [NUM_SLICES][NUM_WBB];
-  longint first_issue[NUM_SLICES];
-  longint last_issue [NUM_SLICES];
-  int     issue_count[NUM_SLICES];
+  longint ack_at            [NUM_SLICES] [      $];
+  bit     ack_err           [NUM_SLICES] [      $];
+  longint last_ack          [NUM_SLICES];
+  int     wbb_left          [NUM_SLICES] [NUM_WBB];
+  longint first_issue       [NUM_SLICES];
+  longint last_issue        [NUM_SLICES];
+  int     issue_count       [NUM_SLICES];
 
   function automatic int chance(int pct);
     return ($urandom_range(99) < pct) ? 1 : 0;
@@ -182,8 +182,13 @@ module tb_maint;
       fail($sformatf("command %0d starts (%s) while command %0d runs", c.serial, why, cur.serial));
     end
     if (c.offer != oldest) begin
-      fail($sformatf("command %0d of origin %0d offered at %0d starts before one offered at %0d",
-                     c.serial, c.org, c.offer, oldest));
+      fail($sformatf(
+           "command %0d of origin %0d offered at %0d starts before one offered at %0d",
+           c.serial,
+           c.org,
+           c.offer,
+           oldest
+           ));
     end
     cur = c;
     c.start_ref = cycle;
@@ -195,7 +200,7 @@ module tb_maint;
     longint la;
     longint key;
     arg = maint_arg_t'(flit.hdr.arg);
-    la = longint'(flit.hdr.la);
+    la  = longint'(flit.hdr.la);
     if (cur == null) begin
       if ((org_open[ORG_SW] != null) && (open_cmds.size() != 0)) begin
         start_cmd(org_open[ORG_SW], "first op");
@@ -236,22 +241,35 @@ module tb_maint;
       start_cmd(c, "done");
     end
     if (cur != c) begin
-      fail($sformatf("done for origin %0d while command %0d of origin %0d runs", org, cur.serial,
-                     cur.org));
+      fail($sformatf(
+           "done for origin %0d while command %0d of origin %0d runs", org, cur.serial, cur.org));
     end
     for (int s = 0; s < NUM_SLICES; s++) begin
       if (c.got_ops[s] != c.expect_ops[s]) begin
-        fail($sformatf("command %0d done with %0d of %0d ops on slice %0d", c.serial, c.got_ops[s],
-                       c.expect_ops[s], s));
+        fail($sformatf(
+             "command %0d done with %0d of %0d ops on slice %0d",
+             c.serial,
+             c.got_ops[s],
+             c.expect_ops[s],
+             s
+             ));
       end
       if (ack_at[s].size() != 0) begin
-        fail($sformatf("command %0d done with %0d ops unacknowledged on slice %0d", c.serial,
-                       ack_at[s].size(), s));
+        fail($sformatf(
+             "command %0d done with %0d ops unacknowledged on slice %0d",
+             c.serial,
+             ack_at[s].size(),
+             s
+             ));
       end
       // An empty range touches no line and waits for nothing
       if (!c.empty && (c.snap[s] != '0)) begin
-        fail($sformatf("command %0d done before slice %0d write-back entries %b drained",
-                       c.serial, s, c.snap[s]));
+        fail($sformatf(
+             "command %0d done before slice %0d write-back entries %b drained",
+             c.serial,
+             s,
+             c.snap[s]
+             ));
       end
     end
     // Software has no handshake, so an empty command is timed from when it is first in line
@@ -277,8 +295,12 @@ module tb_maint;
     org_open[org] = null;
     cur = null;
     done_cmds++;
+    if (done_cmds % 10 == 0) begin
+      $display("tb_maint: %0d commands completed at cycle %0d, %0d ops", done_cmds, cycle,
+               issue_count.sum());
+    end
     last_done_cycle = cycle;
-    last_progress = cycle;
+    last_progress   = cycle;
   endtask
 
   // Observe the ports at each edge
@@ -290,7 +312,8 @@ module tb_maint;
       foreach (open_cmds[i]) begin
         if (open_cmds[i].offer < cycle) exp_busy = 1'b1;
       end
-      if (busy != exp_busy) fail($sformatf("STATUS.MAINT_BUSY is %0d, expected %0d", busy, exp_busy));
+      if (busy != exp_busy)
+        fail($sformatf("STATUS.MAINT_BUSY is %0d, expected %0d", busy, exp_busy));
 
       for (int o = 0; o < NUM_MNT_ORG; o++) begin
         if (org_valid[o] && org_ready[o]) begin
@@ -345,9 +368,9 @@ module tb_maint;
       if (rst_n && (ack_at[s].size() != 0) && (ack_at[s][0] <= cycle)) begin
         void'(ack_at[s].pop_front());
         rsp_valid[s] = 1'b1;
-        rsp[s].dst = SRC_MAINT;
-        rsp[s].last = 1'b1;
-        rsp[s].resp = ack_err[s].pop_front() ? RESP_SLVERR : RESP_OKAY;
+        rsp[s].dst   = SRC_MAINT;
+        rsp[s].last  = 1'b1;
+        rsp[s].resp  = ack_err[s].pop_front() ? RESP_SLVERR : RESP_OKAY;
       end
       for (int e = 0; e < NUM_WBB; e++) begin
         if (wbb_left[s][e] > 0) begin
@@ -366,9 +389,9 @@ module tb_maint;
     @(negedge clk);
     acc_valid = 1'b1;
     acc.write = write;
-    acc.addr = addr;
+    acc.addr  = addr;
     acc.wdata = data;
-    acc.strb = write ? strb : 4'h0;
+    acc.strb  = write ? strb : 4'h0;
     #1;
     rdata = acc_rdata;
     err = acc_err;
@@ -385,7 +408,7 @@ module tb_maint;
   endtask
 
   // Shadow of the software registers, kept from the register descriptions
-  logic [31:0] shadow [6];
+  logic [31:0] shadow[6];
 
   function automatic logic [31:0] merge(logic [31:0] old, logic [31:0] data, logic [3:0] strb);
     logic [31:0] v;
@@ -409,8 +432,13 @@ module tb_maint;
 
   function automatic void sw_shadow_write(logic [11:0] addr, logic [31:0] data, logic [3:0] strb);
     int idx = (int'(addr[11:2]) - int'(REG_MAINT_CMD[11:2]));
-    logic [31:0] mask [5] = '{32'h0000_0713, 32'hFFFF_FFC0, 32'h0000_00FF, 32'hFFFF_FFC0,
-                              32'h0000_00FF};
+    logic [31:0] mask[5] = '{
+        32'h0000_0713,
+        32'hFFFF_FFC0,
+        32'h0000_00FF,
+        32'hFFFF_FFC0,
+        32'h0000_00FF
+    };
     if (idx >= 0 && idx < 5) shadow[idx] = merge(shadow[idx], data, strb) & mask[idx];
   endfunction
 
@@ -420,8 +448,8 @@ module tb_maint;
     logic err;
     reg_acc(1'b1, addr, data, strb, rdata, err);
     if (err != expect_err) begin
-      fail($sformatf("write of %h to %h answered err %0d, expected %0d", data, addr, err,
-                     expect_err));
+      fail($sformatf("write of %h to %h answered err %0d, expected %0d", data, addr, err, expect_err
+           ));
     end
   endtask
 
@@ -451,20 +479,22 @@ module tb_maint;
     wr(REG_MAINT_START_HI, {24'hABCDEF, s[33:26]}, 4'hF, 1'b0);
     wr(REG_MAINT_END_LO, {e[25:0], 6'h15}, 4'hF, 1'b0);
     wr(REG_MAINT_END_HI, {24'h123456, e[33:26]}, 4'hF, 1'b0);
-    wr(REG_MAINT_CMD, 32'h8000_0000 | (32'(cmd.part) << 8) | (32'(cmd.by_range) << 4) |
-       32'(cmd.op) | 32'h7000_00E0, 4'hF, 1'b0);
+    wr(REG_MAINT_CMD,
+       32'h8000_0000 | (32'(cmd.part) << 8) | (32'(cmd.by_range) << 4) |
+       32'(cmd.op) | 32'h7000_00E0,
+       4'hF, 1'b0);
   endtask
 
   // Offer a command on an engine channel and hold it until it is taken
   task automatic engine_command(int o, maint_cmd_t cmd);
     @(negedge clk);
     org_valid[o] = 1'b1;
-    org_cmd[o] = cmd;
+    org_cmd[o]   = cmd;
     void'(record_offer(o, cmd));
     do @(posedge clk); while (!(org_ready[o] && org_valid[o]) && rst_n);
     @(negedge clk);
     org_valid[o] = 1'b0;
-    org_cmd[o] = maint_cmd_t'({$urandom, $urandom, $urandom});
+    org_cmd[o]   = maint_cmd_t'({$urandom, $urandom, $urandom});
   endtask
 
   task automatic wait_origin_idle(int o);
@@ -488,7 +518,7 @@ module tb_maint;
       len = $urandom_range(3000);
     end else if (pick < 25) begin
       start = LA_TOP - $urandom_range(40);
-      len = $urandom_range(40);
+      len   = $urandom_range(40);
     end else begin
       len = $urandom_range(400);
     end
@@ -496,7 +526,7 @@ module tb_maint;
     if (start + len > LA_TOP) len = LA_TOP - start;
     if (start + len < 0) len = -start;
     c.start_la = LA_W'(start);
-    c.end_la = LA_W'(start + len);
+    c.end_la   = LA_W'(start + len);
     return c;
   endfunction
 
@@ -506,8 +536,11 @@ module tb_maint;
     while (open_cmds.size() != 0) begin
       @(posedge clk);
       if (cycle - last_progress > STALL_LIMIT) begin
-        fail($sformatf("watchdog: no progress for %0d cycles with %0d commands open", STALL_LIMIT,
-                       open_cmds.size()));
+        fail($sformatf(
+             "watchdog: no progress for %0d cycles with %0d commands open",
+             STALL_LIMIT,
+             open_cmds.size()
+             ));
         return;
       end
       if (cycle > MAX_CYCLES) begin
@@ -541,7 +574,7 @@ module tb_maint;
 
   task automatic enable_after(int cycles);
     repeat (cycles) @(negedge clk);
-    top_mnt_en = 1'b1;
+    top_mnt_en   = 1'b1;
     enable_cycle = cycle;
   endtask
 
@@ -579,17 +612,24 @@ module tb_maint;
     if (open_cmds.size() != 0) fail("START without its strobe started a command");
 
     $display("tb_maint: commands written during the reset walk wait");
-    c = '{op: MNT_CLEAN, by_range: 1'b1, part: 3'd2, start_la: 34'h1_0000_0003,
-          end_la: 34'h1_0000_0040};
+    c = '{
+        op: MNT_CLEAN,
+        by_range: 1'b1,
+        part: 3'd2,
+        start_la: 34'h1_0000_0003,
+        end_la: 34'h1_0000_0040
+    };
     sw_command(c);
     rd_check(REG_MAINT_STATUS, 32'h1);
     fork
-      engine_command(ORG_STASH, '{op: MNT_ZERO, by_range: 1'b1, part: 3'd4, start_la: 34'h100,
-                                  end_la: 34'h180});
+      engine_command(
+          ORG_STASH,
+          '{op: MNT_ZERO, by_range: 1'b1, part: 3'd4, start_la: 34'h100, end_la: 34'h180});
       begin
         repeat (3) @(negedge clk);
-        engine_command(ORG_SLOT0, '{op: MNT_INVAL, by_range: 1'b1, part: 3'd1, start_la: 34'h7,
-                                    end_la: 34'h8});
+        engine_command(
+            ORG_SLOT0,
+            '{op: MNT_INVAL, by_range: 1'b1, part: 3'd1, start_la: 34'h7, end_la: 34'h8});
       end
       begin
         repeat (60) @(negedge clk);
@@ -612,23 +652,24 @@ module tb_maint;
 
     $display("tb_maint: empty ranges complete at once");
     sw_command('{op: MNT_CLEAN_INVAL, by_range: 1'b1, part: 3'd0, start_la: 34'h55,
-                 end_la: 34'h55});
+               end_la: 34'h55});
     wait_all();
     check_sw_status();
-    engine_command(ORG_SLOT1, '{op: MNT_ZERO, by_range: 1'b1, part: 3'd3, start_la: 34'h90,
-                                end_la: 34'h10});
+    engine_command(
+        ORG_SLOT1,
+        '{op: MNT_ZERO, by_range: 1'b1, part: 3'd3, start_la: 34'h90, end_la: 34'h10});
     wait_all();
 
     $display("tb_maint: ERR after a ZERO that cannot allocate, cleared by the next start");
     err_pct = 100;
     sw_command('{op: MNT_ZERO, by_range: 1'b1, part: 3'd6, start_la: 34'h3_0000_0001,
-                 end_la: 34'h3_0000_0031});
+               end_la: 34'h3_0000_0031});
     rd_check(REG_MAINT_STATUS, 32'h1);
     wait_all();
     check_sw_status();
     if (!sw_err_expect) fail("no SLVERR was drawn for the ZERO");
     sw_command('{op: MNT_CLEAN, by_range: 1'b1, part: 3'd6, start_la: 34'h3_0000_0001,
-                 end_la: 34'h3_0000_0031});
+               end_la: 34'h3_0000_0031});
     rd_check(REG_MAINT_STATUS, 32'h1);
     wait_all();
     check_sw_status();
@@ -641,27 +682,38 @@ module tb_maint;
     wr(REG_MAINT_END_HI, 32'h0, 4'hF, 1'b0);
     fork
       wr(REG_MAINT_CMD, 32'h8000_0012, 4'hF, 1'b0);
-      engine_command(ORG_SLOT0, '{op: MNT_CLEAN, by_range: 1'b1, part: 3'd0, start_la: 34'h0,
-                                  end_la: 34'h21});
-      engine_command(ORG_SLOT1, '{op: MNT_ZERO, by_range: 1'b1, part: 3'd1, start_la: 34'h40,
-                                  end_la: 34'h4B});
-      engine_command(ORG_STASH, '{op: MNT_ZERO, by_range: 1'b1, part: 3'd2, start_la: 34'h2FF,
-                                  end_la: 34'h301});
+      engine_command(
+          ORG_SLOT0,
+          '{op: MNT_CLEAN, by_range: 1'b1, part: 3'd0, start_la: 34'h0, end_la: 34'h21});
+      engine_command(
+          ORG_SLOT1,
+          '{op: MNT_ZERO, by_range: 1'b1, part: 3'd1, start_la: 34'h40, end_la: 34'h4B});
+      engine_command(
+          ORG_STASH,
+          '{op: MNT_ZERO, by_range: 1'b1, part: 3'd2, start_la: 34'h2FF, end_la: 34'h301});
     join
     wait_all();
 
     $display("tb_maint: range at the top of the address space");
-    engine_command(ORG_SLOT0, '{op: MNT_CLEAN_INVAL, by_range: 1'b1, part: 3'd7,
-                                start_la: LA_W'(LA_TOP - 9), end_la: LA_W'(LA_TOP)});
+    engine_command(ORG_SLOT0,
+                   '{
+                       op: MNT_CLEAN_INVAL,
+                       by_range: 1'b1,
+                       part: 3'd7,
+                       start_la: LA_W'(LA_TOP - 9),
+                       end_la: LA_W'(LA_TOP)
+                   });
     sw_command('{op: MNT_INVAL, by_range: 1'b1, part: 3'd7, start_la: LA_W'(LA_TOP - 70),
-                 end_la: LA_W'(LA_TOP)});
+               end_la: LA_W'(LA_TOP)});
     wait_all();
     check_sw_status();
 
     $display("tb_maint: partition scope from software and an engine");
-    sw_command('{op: MNT_CLEAN_INVAL, by_range: 1'b0, part: 3'd5, start_la: 34'h0, end_la: 34'h0});
-    engine_command(ORG_SLOT1, '{op: MNT_INVAL, by_range: 1'b0, part: 3'd2, start_la: 34'h5,
-                                end_la: 34'h1});
+    sw_command('{op: MNT_CLEAN_INVAL, by_range: 1'b0, part: 3'd5, start_la: 34'h0,
+               end_la: 34'h0});
+    engine_command(
+        ORG_SLOT1,
+        '{op: MNT_INVAL, by_range: 1'b0, part: 3'd2, start_la: 34'h5, end_la: 34'h1});
     wait_all();
   endtask
 
@@ -683,8 +735,11 @@ module tb_maint;
                 logic err;
                 reg_acc(1'b1, REG_MAINT_END_LO, $urandom, 4'hF, rdata, err);
                 if (err != sw_open_at_access) begin
-                  fail($sformatf("END_LO write answered err %0d with the command open %0d", err,
-                                 sw_open_at_access));
+                  fail($sformatf(
+                       "END_LO write answered err %0d with the command open %0d",
+                       err,
+                       sw_open_at_access
+                       ));
                 end
               end
               wait_origin_idle(org);
@@ -706,16 +761,17 @@ module tb_maint;
     real per_slice;
     stall_pct = 0;
     max_delay = 3;
-    wbb_pct = 0;
+    wbb_pct   = 0;
     for (int s = 0; s < NUM_SLICES; s++) issue_count[s] = 0;
     sw_command('{op: MNT_CLEAN, by_range: 1'b1, part: 3'd0, start_la: 34'h12_3457,
-                 end_la: 34'h12_3457 + 34'd4096});
+               end_la: 34'h12_3457 + 34'd4096});
     wait_all();
     for (int s = 0; s < NUM_SLICES; s++) begin
       per_slice = real'(issue_count[s]) / real'(last_issue[s] - first_issue[s] + 1);
       $display("tb_maint: slice %0d issued %0d ops in %0d cycles, %0.3f a cycle", s,
                issue_count[s], last_issue[s] - first_issue[s] + 1, per_slice);
-      if (per_slice < 0.95) fail("a walker issues fewer than 0.95 ops a cycle with no backpressure");
+      if (per_slice < 0.95)
+        fail("a walker issues fewer than 0.95 ops a cycle with no backpressure");
     end
   endtask
 
@@ -738,7 +794,7 @@ module tb_maint;
     for (int s = 0; s < NUM_SLICES; s++) begin
       issue_count[s] = 0;
       first_issue[s] = 0;
-      last_issue[s] = 0;
+      last_issue[s]  = 0;
     end
     for (int i = 0; i < 6; i++) shadow[i] = '0;
     clear_scoreboard();
