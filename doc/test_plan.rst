@@ -889,7 +889,8 @@ Maintenance
 
 The maintenance controller alone is tested by ``maint_directed``,
 ``maint_random``, ``maint_random_no_stall``, ``maint_random_slow``,
-``maint_random_partition``, ``maint_reset`` and ``maint_rate``. They check its
+``maint_random_partition``, ``maint_random_long_acks``, ``maint_reset`` and
+``maint_rate``. They check its
 ports against the rules above with the slices replaced by models, so they do
 not replace the tests in this table.
 
