@@ -26,11 +26,44 @@ module frb_regs
     output logic       [NUM_PARTS-1:0][NUM_WAYS-1:0] regs_slc_way_mask,
     output part_mode_t [NUM_PARTS-1:0]               regs_slc_part_mode,
 
+    // Sketch register window
+    output logic                  regs_skt_acc_valid,
+    output reg_acc_t              regs_skt_acc,
+    input  logic                  skt_regs_acc_ready,
+    input  logic [APB_DATA_W-1:0] skt_regs_acc_rdata,
+    input  logic                  skt_regs_acc_err,
+
+    // Stash register window
+    output logic                  regs_stash_acc_valid,
+    output reg_acc_t              regs_stash_acc,
+    input  logic                  stash_regs_acc_ready,
+    input  logic [APB_DATA_W-1:0] stash_regs_acc_rdata,
+    input  logic                  stash_regs_acc_err,
+
+    // Maintenance register window
+    output logic                  regs_mnt_acc_valid,
+    output reg_acc_t              regs_mnt_acc,
+    input  logic                  mnt_regs_acc_ready,
+    input  logic [APB_DATA_W-1:0] mnt_regs_acc_rdata,
+    input  logic                  mnt_regs_acc_err,
+
+    // Engine status
+    input logic              stash_regs_ring_en,
+    input logic [PART_W-1:0] stash_regs_ring_part,
+    input logic              stash_regs_ready,
+    input logic              mnt_regs_busy,
+
+    // Engine events
+    input logic skt_regs_digest_drop,
+    input logic skt_regs_slot_idle,
+    input logic skt_regs_slot_ready,
+    input logic stash_regs_drop,
+    input logic stash_regs_malformed,
+    input logic mnt_regs_done,
+
     // Status and events
     input logic                        top_regs_init_done,
-    /* verilator lint_off UNUSEDSIGNAL */  // drop events feed the sketch counters
     input slice_evt_t [NUM_SLICES-1:0] slc_regs_evt,
-    /* verilator lint_on UNUSEDSIGNAL */
 
     output logic irq
 );
@@ -46,10 +79,12 @@ module frb_regs
     CNT_MISS     = 3'd1,
     CNT_WB       = 3'd2,
     CNT_WB_ERR   = 3'd3,
-    CNT_FILL_ERR = 3'd4
+    CNT_FILL_ERR    = 3'd4,
+    CNT_DIGEST_DROP = 3'd5,
+    CNT_UPDATE_DROP = 3'd6
   } counter_e;
 
-  localparam int NUM_COUNTERS = 5;
+  localparam int NUM_COUNTERS = 7;
 
   typedef enum logic [3:0] {
     SEL_NONE,
@@ -59,8 +94,20 @@ module frb_regs
     SEL_IRQ_ENABLE,
     SEL_PART_MASK,
     SEL_PART_MODE,
-    SEL_COUNTER
+    SEL_COUNTER,
+    SEL_SKETCH,
+    SEL_STASH,
+    SEL_MAINT
   } reg_sel_e;
+
+  typedef struct packed {
+    logic digest_drop;
+    logic slot_idle;
+    logic slot_ready;
+    logic stash_drop;
+    logic stash_malformed;
+    logic maint_done;
+  } engine_evt_t;
 
   typedef struct packed {
     reg_sel_e   sel;
@@ -75,6 +122,8 @@ module frb_regs
   logic        [       IRQ_W-1:0]                 irq_enable_q;
   logic        [NUM_COUNTERS-1:0][APB_DATA_W-1:0] counter_q;
   slice_evt_t  [  NUM_SLICES-1:0]                 evt_q;
+  engine_evt_t                                    engine_evt_q;
+  reg_acc_t                                       acc_q;
 
   logic                                           access;
   logic                                           write;
@@ -84,9 +133,15 @@ module frb_regs
   logic        [  APB_DATA_W-1:0]                 byte_mask;
   logic        [  APB_DATA_W-1:0]                 read_value;
   logic        [  APB_DATA_W-1:0]                 counter_value;
-  /* verilator lint_off UNUSEDSIGNAL */  // no register built yet is wider than 16 bits
+  /* verilator lint_off UNUSEDSIGNAL */  // no local register is wider than 16 bits
   logic        [  APB_DATA_W-1:0]                 merged;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic                                           phase;
+  logic                                           window_ready;
+  logic        [  APB_DATA_W-1:0]                 window_rdata;
+  logic                                           window_err;
+  logic                                           local_sel;
+  logic                                           ring_mask_empty;
   part_mode_t                                     mode_new;
   logic                                           mode_reserved;
   logic                                           refused;
@@ -105,6 +160,13 @@ module frb_regs
   localparam logic [WORD_W-1:0] WORD_CNT_WB = REG_CNT_WB[APB_ADDR_W-1:2];
   localparam logic [WORD_W-1:0] WORD_CNT_WB_ERR = REG_CNT_WB_ERR[APB_ADDR_W-1:2];
   localparam logic [WORD_W-1:0] WORD_CNT_FILL_ERR = REG_CNT_FILL_ERR[APB_ADDR_W-1:2];
+  localparam logic [WORD_W-1:0] WORD_CNT_DIGEST_DROP = REG_CNT_DIGEST_DROP[APB_ADDR_W-1:2];
+  localparam logic [WORD_W-1:0] WORD_CNT_UPDATE_DROP = REG_CNT_UPDATE_DROP[APB_ADDR_W-1:2];
+
+  // Engine windows: 16 words of sketch, 16 of stash, 32 of maintenance
+  localparam logic [WORD_W-5:0] SKETCH_WINDOW = REG_SKETCH_CTRL[APB_ADDR_W-1:6];
+  localparam logic [WORD_W-5:0] STASH_WINDOW = REG_STASH_CTRL[APB_ADDR_W-1:6];
+  localparam logic [WORD_W-6:0] MAINT_WINDOW = REG_MAINT_CMD[APB_ADDR_W-1:7];
 
   // Eight-word groups of the per-partition registers
   localparam logic [WORD_W-4:0] PART_MASK_GROUP = REG_PART_MASK0[APB_ADDR_W-1:5];
@@ -115,7 +177,13 @@ module frb_regs
 
   always_comb begin
     decode_setup = '{sel: SEL_NONE, index: '0, read_only: 1'b0};
-    if (word[WORD_W-1:3] == PART_MASK_GROUP) begin
+    if (word[WORD_W-1:4] == SKETCH_WINDOW) begin
+      decode_setup = '{sel: SEL_SKETCH, index: '0, read_only: 1'b0};
+    end else if (word[WORD_W-1:4] == STASH_WINDOW) begin
+      decode_setup = '{sel: SEL_STASH, index: '0, read_only: 1'b0};
+    end else if (word[WORD_W-1:5] == MAINT_WINDOW) begin
+      decode_setup = '{sel: SEL_MAINT, index: '0, read_only: 1'b0};
+    end else if (word[WORD_W-1:3] == PART_MASK_GROUP) begin
       decode_setup = '{sel: SEL_PART_MASK, index: word[2:0], read_only: 1'b0};
     end else if (word[WORD_W-1:3] == PART_MODE_GROUP) begin
       decode_setup = '{sel: SEL_PART_MODE, index: word[2:0], read_only: 1'b0};
@@ -131,22 +199,70 @@ module frb_regs
         WORD_CNT_WB_ERR: decode_setup = '{sel: SEL_COUNTER, index: CNT_WB_ERR, read_only: 1'b1};
         WORD_CNT_FILL_ERR:
         decode_setup = '{sel: SEL_COUNTER, index: CNT_FILL_ERR, read_only: 1'b1};
+        WORD_CNT_DIGEST_DROP:
+        decode_setup = '{sel: SEL_COUNTER, index: CNT_DIGEST_DROP, read_only: 1'b1};
+        WORD_CNT_UPDATE_DROP:
+        decode_setup = '{sel: SEL_COUNTER, index: CNT_UPDATE_DROP, read_only: 1'b1};
         default: decode_setup = '{sel: SEL_NONE, index: '0, read_only: 1'b0};
       endcase
     end
   end
 
-  // Hold the decode from the setup phase, so the access phase starts from a flop
+  // Hold the decode and the access from the setup phase, so the access phase
+  // and the engine windows start from flops
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       decode <= '{sel: SEL_NONE, index: '0, read_only: 1'b0};
+      acc_q  <= '0;
     end else if (apb_psel && !apb_penable) begin
       decode <= decode_setup;
+      acc_q  <= '{write: apb_pwrite, addr: apb_paddr, wdata: apb_pwdata, strb: apb_pstrb};
     end
   end
 
+  // Forward the engine windows
+  assign phase = apb_psel && apb_penable && ready_q;
+
+  assign regs_skt_acc_valid = phase && (decode.sel == SEL_SKETCH);
+  assign regs_stash_acc_valid = phase && (decode.sel == SEL_STASH);
+  assign regs_mnt_acc_valid = phase && (decode.sel == SEL_MAINT);
+  assign regs_skt_acc = acc_q;
+  assign regs_stash_acc = acc_q;
+  assign regs_mnt_acc = acc_q;
+
+  always_comb begin
+    window_ready = 1'b1;
+    window_rdata = '0;
+    window_err   = 1'b0;
+    case (decode.sel)
+      SEL_SKETCH: begin
+        window_ready = skt_regs_acc_ready;
+        window_rdata = skt_regs_acc_rdata;
+        window_err   = skt_regs_acc_err;
+      end
+      SEL_STASH: begin
+        window_ready = stash_regs_acc_ready;
+        window_rdata = stash_regs_acc_rdata;
+        window_err   = stash_regs_acc_err;
+      end
+      SEL_MAINT: begin
+        window_ready = mnt_regs_acc_ready;
+        window_rdata = mnt_regs_acc_rdata;
+        window_err   = mnt_regs_acc_err;
+      end
+      default: begin
+        window_ready = 1'b1;
+        window_rdata = '0;
+        window_err   = 1'b0;
+      end
+    endcase
+  end
+
+  assign local_sel = (decode.sel != SEL_SKETCH) && (decode.sel != SEL_STASH) &&
+      (decode.sel != SEL_MAINT);
+
   // Access phase, byte lanes and write checks
-  assign access = apb_psel && apb_penable && ready_q;
+  assign access = phase && window_ready;
   assign write  = access && apb_pwrite;
 
   always_comb begin
@@ -158,9 +274,11 @@ module frb_regs
   assign merged = (read_value & ~byte_mask) | (apb_pwdata & byte_mask);
   assign mode_new = part_mode_t'(merged[$bits(part_mode_t)-1:0]);
   assign mode_reserved = (mode_new.lane_w == 2'd3) || (mode_new.add_mode == 2'd3);
-  assign refused       = (decode.sel == SEL_NONE) || decode.read_only ||
-    ((decode.sel == SEL_PART_MODE) && mode_reserved);
-  assign write_ok = write && !refused;
+  assign ring_mask_empty = stash_regs_ring_en && (decode.sel == SEL_PART_MASK) &&
+      (decode.index == stash_regs_ring_part) && (merged[NUM_WAYS-1:0] == '0);
+  assign refused = (decode.sel == SEL_NONE) || decode.read_only ||
+      ((decode.sel == SEL_PART_MODE) && mode_reserved) || ring_mask_empty;
+  assign write_ok = write && local_sel && !refused;
 
   // Read mux
   always_comb begin
@@ -176,7 +294,8 @@ module frb_regs
     read_value = '0;
     case (decode.sel)
       SEL_ID:         read_value = BLOCK_ID;
-      SEL_STATUS:     read_value = APB_DATA_W'(top_regs_init_done);
+      SEL_STATUS:
+      read_value = APB_DATA_W'({stash_regs_ready, mnt_regs_busy, top_regs_init_done});
       SEL_IRQ_STATUS: read_value = APB_DATA_W'(irq_status_q);
       SEL_IRQ_ENABLE: read_value = APB_DATA_W'(irq_enable_q);
       SEL_PART_MASK:  read_value = APB_DATA_W'(way_mask_q[decode.index]);
@@ -186,9 +305,20 @@ module frb_regs
     endcase
   end
 
-  assign apb_pready  = ready_q;
-  assign apb_prdata  = (access && !apb_pwrite) ? read_value : '0;
-  assign apb_pslverr = access && ((decode.sel == SEL_NONE) || (apb_pwrite && refused));
+  // Answer from the window or from the local registers; PREADY waits for the window
+  assign apb_pready = ready_q && window_ready;
+
+  always_comb begin
+    apb_prdata  = '0;
+    apb_pslverr = 1'b0;
+    if (access && local_sel) begin
+      apb_prdata  = apb_pwrite ? '0 : read_value;
+      apb_pslverr = (decode.sel == SEL_NONE) || (apb_pwrite && refused);
+    end else if (access) begin
+      apb_prdata  = (apb_pwrite || window_err) ? '0 : window_rdata;
+      apb_pslverr = window_err;
+    end
+  end
 
   // Hold PREADY low until reset has ended
   always_ff @(posedge clk or negedge rst_n) begin
@@ -228,7 +358,14 @@ module frb_regs
     for (int s = 0; s < NUM_SLICES; s++) begin
       irq_set[IRQ_WB_ERR] |= evt_q[s].wb_err;
       irq_set[IRQ_FILL_ERR] |= evt_q[s].fill_err;
+      irq_set[IRQ_UPDATE_DROP] |= evt_q[s].drop;
     end
+    irq_set[IRQ_MAINT_DONE]      = engine_evt_q.maint_done;
+    irq_set[IRQ_STASH_DROP]      = engine_evt_q.stash_drop;
+    irq_set[IRQ_DIGEST_DROP]     = engine_evt_q.digest_drop;
+    irq_set[IRQ_SLOT_IDLE]       = engine_evt_q.slot_idle;
+    irq_set[IRQ_SLOT_READY]      = engine_evt_q.slot_ready;
+    irq_set[IRQ_STASH_MALFORMED] = engine_evt_q.stash_malformed;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -247,12 +384,21 @@ module frb_regs
 
   assign irq = |(irq_status_q & irq_enable_q);
 
-  // Register slice events once; the slices sit far from this block
+  // Register slice and engine events once; their sources sit far from this block
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      evt_q <= '0;
+      evt_q        <= '0;
+      engine_evt_q <= '0;
     end else begin
-      evt_q <= slc_regs_evt;
+      evt_q        <= slc_regs_evt;
+      engine_evt_q <= '{
+          digest_drop: skt_regs_digest_drop,
+          slot_idle: skt_regs_slot_idle,
+          slot_ready: skt_regs_slot_ready,
+          stash_drop: stash_regs_drop,
+          stash_malformed: stash_regs_malformed,
+          maint_done: mnt_regs_done
+      };
     end
   end
 
@@ -265,7 +411,9 @@ module frb_regs
       evt_sum[CNT_WB] += EVT_SUM_W'(evt_q[s].wb);
       evt_sum[CNT_WB_ERR] += EVT_SUM_W'(evt_q[s].wb_err);
       evt_sum[CNT_FILL_ERR] += EVT_SUM_W'(evt_q[s].fill_err);
+      evt_sum[CNT_UPDATE_DROP] += EVT_SUM_W'(evt_q[s].drop);
     end
+    evt_sum[CNT_DIGEST_DROP] = EVT_SUM_W'(engine_evt_q.digest_drop);
   end
 
   // Event counters

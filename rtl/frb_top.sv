@@ -230,6 +230,15 @@ module frb_top
   logic       [NUM_SLICES-1:0][ NUM_WBB-1:0] slc_mnt_wbb_busy;
   logic                                      top_init_done_q;
 
+  // Register windows of the engines; until they are built, each window
+  // answers every access as an unmapped address
+  logic                                      regs_skt_acc_valid;
+  reg_acc_t                                  regs_skt_acc;
+  logic                                      regs_stash_acc_valid;
+  reg_acc_t                                  regs_stash_acc;
+  logic                                      regs_mnt_acc_valid;
+  reg_acc_t                                  regs_mnt_acc;
+
   // Pack port 0
   assign axi_ing_aw_valid[0] = s0_axi_awvalid;
   assign axi_ing_aw[0].id    = s0_axi_awid;
@@ -532,6 +541,31 @@ module frb_top
       .apb_pslverr       (apb_pslverr),
       .regs_slc_way_mask (regs_slc_way_mask),
       .regs_slc_part_mode(regs_slc_part_mode),
+      .regs_skt_acc_valid  (regs_skt_acc_valid),
+      .regs_skt_acc        (regs_skt_acc),
+      .skt_regs_acc_ready  (1'b1),
+      .skt_regs_acc_rdata  ('0),
+      .skt_regs_acc_err    (1'b1),
+      .regs_stash_acc_valid(regs_stash_acc_valid),
+      .regs_stash_acc      (regs_stash_acc),
+      .stash_regs_acc_ready(1'b1),
+      .stash_regs_acc_rdata('0),
+      .stash_regs_acc_err  (1'b1),
+      .regs_mnt_acc_valid  (regs_mnt_acc_valid),
+      .regs_mnt_acc        (regs_mnt_acc),
+      .mnt_regs_acc_ready  (1'b1),
+      .mnt_regs_acc_rdata  ('0),
+      .mnt_regs_acc_err    (1'b1),
+      .stash_regs_ring_en  (1'b0),
+      .stash_regs_ring_part('0),
+      .stash_regs_ready    (1'b0),
+      .mnt_regs_busy       (1'b0),
+      .skt_regs_digest_drop(1'b0),
+      .skt_regs_slot_idle  (1'b0),
+      .skt_regs_slot_ready (1'b0),
+      .stash_regs_drop     (1'b0),
+      .stash_regs_malformed(1'b0),
+      .mnt_regs_done       (1'b0),
       .top_regs_init_done(top_init_done_q),
       .slc_regs_evt      (slc_regs_evt),
       .irq               (irq)
@@ -548,7 +582,13 @@ module frb_top
     xbar_src_req_ready[NUM_SRC-1:NUM_PORTS],
     xbar_src_rsp_valid[NUM_SRC-1:NUM_PORTS],
     xbar_src_rsp[NUM_SRC-1:NUM_PORTS],
-    slc_mnt_wbb_busy
+    slc_mnt_wbb_busy,
+    regs_skt_acc_valid,
+    regs_skt_acc,
+    regs_stash_acc_valid,
+    regs_stash_acc,
+    regs_mnt_acc_valid,
+    regs_mnt_acc
   };
 
 endmodule

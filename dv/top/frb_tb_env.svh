@@ -657,7 +657,7 @@ class frb_tb_env;
       expect_reg(REG_PART_MASK0 + APB_ADDR_W'(4 * part), 32'hffff, $sformatf("PART_MASK%0d", part));
       expect_reg(REG_PART_MODE0 + APB_ADDR_W'(4 * part), 32'h2, $sformatf("PART_MODE%0d", part));
     end
-    for (int i = 0; i < 5; i++) begin
+    for (int i = 0; i < 7; i++) begin
       expect_reg(REG_CNT_HIT + APB_ADDR_W'(4 * i), 0, $sformatf(
                  "counter at %03h", REG_CNT_HIT + 4 * i));
     end
@@ -693,6 +693,8 @@ class frb_tb_env;
     expect_refused(0, 12'h3fc, 0, "read of unmapped 0x3fc");
     expect_refused(0, 12'hffc, 0, "read of unmapped 0xffc");
     expect_refused(1, 12'h200, 32'h1, "write to unmapped 0x200");
+    expect_refused(0, 12'h19c, 0, "read of unmapped 0x19c");
+    expect_refused(1, REG_CNT_UPDATE_DROP, 32'h1, "write to CNT_UPDATE_DROP");
 
     // Leave the partitions as the model has them
     set_part(2, 16'hffff);

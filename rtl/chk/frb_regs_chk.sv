@@ -14,6 +14,17 @@ module frb_regs_chk
     input logic                                      apb_pready,
     input logic       [APB_DATA_W-1:0]               apb_prdata,
     input logic                                      apb_pslverr,
+    input logic                                      regs_skt_acc_valid,
+    input reg_acc_t                                  regs_skt_acc,
+    input logic                                      skt_regs_acc_ready,
+    input logic                                      regs_stash_acc_valid,
+    input reg_acc_t                                  regs_stash_acc,
+    input logic                                      stash_regs_acc_ready,
+    input logic                                      regs_mnt_acc_valid,
+    input reg_acc_t                                  regs_mnt_acc,
+    input logic                                      mnt_regs_acc_ready,
+    input logic                                      stash_regs_ring_en,
+    input logic       [    PART_W-1:0]               stash_regs_ring_part,
     input logic       [ NUM_PARTS-1:0][NUM_WAYS-1:0] regs_slc_way_mask,
     input part_mode_t [ NUM_PARTS-1:0]               regs_slc_part_mode,
     input logic       [     IRQ_W-1:0]               irq_status_q,
@@ -21,7 +32,10 @@ module frb_regs_chk
     input logic                                      irq
 );
 
-  logic access;
+  logic     access;
+  reg_acc_t bus_acc;
+
+  assign bus_acc = '{write: apb_pwrite, addr: apb_paddr, wdata: apb_pwdata, strb: apb_pstrb};
 
   assign access = apb_psel && apb_penable && apb_pready;
 
@@ -64,11 +78,48 @@ module frb_regs_chk
   assert property (@(posedge clk) disable iff (!rst_n) apb_psel && !apb_pwrite |-> apb_pstrb == '0);
 
   // Completer side; PREADY matters only in the access phase, and a reset shorter
-  // than a clock leaves it low for one cycle with no transfer open
+  // than a clock leaves it low for one cycle with no transfer open. Only SLOT_DATA
+  // may insert wait states.
   a_no_wait_states :
-  assert property (@(posedge clk) disable iff (!rst_n) apb_psel && apb_penable && $past(
-      rst_n
-  ) |-> apb_pready);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    apb_psel && apb_penable && $past(rst_n) && !regs_skt_acc_valid |-> apb_pready);
+
+  a_wait_only_slot_data :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    regs_skt_acc_valid && !skt_regs_acc_ready |->
+      regs_skt_acc.addr[APB_ADDR_W-1:2] == REG_SLOT_DATA[APB_ADDR_W-1:2]);
+
+  a_stash_no_wait :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    regs_stash_acc_valid |-> stash_regs_acc_ready);
+
+  a_maint_no_wait :
+  assert property (@(posedge clk) disable iff (!rst_n) regs_mnt_acc_valid |-> mnt_regs_acc_ready);
+
+  // Window accesses
+  a_one_window :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    $onehot0({regs_skt_acc_valid, regs_stash_acc_valid, regs_mnt_acc_valid}));
+
+  a_window_in_access :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    regs_skt_acc_valid || regs_stash_acc_valid || regs_mnt_acc_valid |-> apb_psel && apb_penable);
+
+  a_window_matches_bus :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    regs_skt_acc_valid || regs_stash_acc_valid || regs_mnt_acc_valid |->
+      (bus_acc == regs_skt_acc) && (bus_acc == regs_stash_acc) && (bus_acc == regs_mnt_acc));
+
+  a_window_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    regs_skt_acc_valid && !skt_regs_acc_ready |=> regs_skt_acc_valid && $stable(regs_skt_acc));
+
+  // The enabled ring's partition never loses its last way through this block
+  a_ring_mask_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    stash_regs_ring_en && (regs_slc_way_mask[stash_regs_ring_part] != '0) ##1
+      stash_regs_ring_en && $stable(stash_regs_ring_part) |->
+      regs_slc_way_mask[stash_regs_ring_part] != '0);
 
   a_error_only_in_access :
   assert property (@(posedge clk) disable iff (!rst_n) apb_pslverr |-> access);
@@ -112,6 +163,17 @@ bind frb_regs frb_regs_chk u_frb_regs_chk (
     .apb_pready        (apb_pready),
     .apb_prdata        (apb_prdata),
     .apb_pslverr       (apb_pslverr),
+    .regs_skt_acc_valid(regs_skt_acc_valid),
+    .regs_skt_acc(regs_skt_acc),
+    .skt_regs_acc_ready(skt_regs_acc_ready),
+    .regs_stash_acc_valid(regs_stash_acc_valid),
+    .regs_stash_acc(regs_stash_acc),
+    .stash_regs_acc_ready(stash_regs_acc_ready),
+    .regs_mnt_acc_valid(regs_mnt_acc_valid),
+    .regs_mnt_acc(regs_mnt_acc),
+    .mnt_regs_acc_ready(mnt_regs_acc_ready),
+    .stash_regs_ring_en(stash_regs_ring_en),
+    .stash_regs_ring_part(stash_regs_ring_part),
     .regs_slc_way_mask (regs_slc_way_mask),
     .regs_slc_part_mode(regs_slc_part_mode),
     .irq_status_q      (irq_status_q),
