@@ -10,6 +10,8 @@ RTL_F := rtl/frb_rtl.f
 SIM_F := rtl/frb_sim.f
 LAYOUT_SETS := 64
 TEST_LISTS := $(wildcard dv/*/tests.txt dv/unit/*/tests.txt)
+# Units that the top level does not instantiate yet, linted on their own
+LINT_UNITS := frb_stash
 
 .DEFAULT_GOAL := all
 
@@ -42,6 +44,11 @@ lint: lint-lists
 	slang --quiet -Wextra -Wundriven-port -Werror --top frb_top -f $(SIM_F)
 	@echo "lint: slang, $(LAYOUT_SETS) sets"
 	slang --quiet -Wextra -Wundriven-port -Werror --top frb_top -G SETS=$(LAYOUT_SETS) -f $(SIM_F)
+	@for unit in $(LINT_UNITS); do \
+	  echo "lint: Verilator and slang, $$unit on its own"; \
+	  verilator --lint-only -Wall lint/verilator.vlt --top-module $$unit -f $(SIM_F) || exit 1; \
+	  slang --quiet -Wextra -Wundriven-port -Werror --top $$unit -f $(SIM_F) || exit 1; \
+	done
 	@echo "lint passed"
 
 test:

@@ -13,6 +13,7 @@ rtl/frb_op_pool.sv
 rtl/frb_order_tracker.sv
 rtl/frb_regs.sv
 rtl/frb_slice.sv
+rtl/frb_stash.sv
 rtl/frb_tag_pipe.sv
 rtl/frb_victim_sel.sv
 rtl/frb_wbb.sv

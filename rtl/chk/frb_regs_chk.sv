@@ -1,5 +1,8 @@
 // Register block checker
 
+// Reset is sampled by the assertions as well as by the flops
+/* verilator lint_off SYNCASYNCNET */
+
 module frb_regs_chk
   import frb_pkg::*;
 (
@@ -112,7 +115,8 @@ module frb_regs_chk
 
   a_window_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-    regs_skt_acc_valid && !skt_regs_acc_ready |=> regs_skt_acc_valid && $stable(regs_skt_acc));
+    regs_skt_acc_valid && !skt_regs_acc_ready |=> !rst_n ||
+      (regs_skt_acc_valid && $stable(regs_skt_acc)));
 
   // The enabled ring's partition never loses its last way through this block
   a_ring_mask_kept :
