@@ -43,6 +43,20 @@
 #define FRB_NUM_PARTS               8u
 #define FRB_BLOCK_ID                0x46524201u
 
+/* Engine register windows, [base, end) */
+#define FRB_SKETCH_WINDOW_BASE      0x080u
+#define FRB_SKETCH_WINDOW_END       0x0C0u
+#define FRB_STASH_WINDOW_BASE       0x0C0u
+#define FRB_STASH_WINDOW_END        0x100u
+#define FRB_MAINT_WINDOW_BASE       0x100u
+#define FRB_MAINT_WINDOW_END        0x180u
+
+/* Reset values that are not zero */
+#define FRB_PART_MASK_RESET         0x0000FFFFu
+#define FRB_PART_MODE_RESET         0x00000002u
+#define FRB_STASH_SIZE_RESET        0x00000001u
+#define FRB_GEOMETRY_RESET          0x00000006u
+
 /* STATUS */
 #define FRB_STATUS_INIT_DONE        (1u << 0)
 #define FRB_STATUS_MAINT_BUSY       (1u << 1)
@@ -225,16 +239,16 @@ static inline uint64_t frb_sketch_bank_bytes(unsigned k, unsigned lane)
 }
 
 /*
- * Byte address of counter `index` of row `row` in a bank at `base` with 2^k
- * counters a row and lanes of the given LANE code. The row's line in each
- * 256-byte group is the one that lives in slice `row`.
+ * Byte address of counter `counter` of row `row` in a bank at `base` (aligned
+ * to 256 bytes) with 2^k counters a row of `lane_bytes` bytes each. Row r
+ * takes the line of each 256-byte group that lives in slice r. The counter
+ * is taken modulo 2^k, as the hash that selects it is.
  */
 static inline uint64_t frb_sketch_counter_addr(uint64_t base, unsigned k,
-                                               unsigned lane, unsigned row,
-                                               uint32_t index)
+                                               unsigned lane_bytes, unsigned row,
+                                               uint32_t counter)
 {
-  uint64_t lane_bytes = frb_lane_bytes(lane);
-  uint64_t byte_index = (uint64_t)(index & ((1u << k) - 1u)) * lane_bytes;
+  uint64_t byte_index = (uint64_t)(counter & ((1u << k) - 1u)) * lane_bytes;
   uint64_t group = byte_index >> 6;
   uint64_t offset = byte_index & 63u;
   uint64_t first_line = (base >> 6) + 4u * group;
