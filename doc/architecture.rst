@@ -455,11 +455,55 @@ otherwise sends the record's two lines to their slices as STASH ops as the
 beats arrive. The producer pointer advances in record order when both lines of
 a record have been acknowledged.
 
-When software enables the ring, the engine asks the maintenance controller to
-ZERO the ring's range in its partition and holds ``stash_tready`` low until
-that is done. Every ring line is then resident and DIRTY before the first
-record, so a STASH hits, writes no tag and costs no bubble from the first
-record on.
+Every accepted beat goes into one output register of 256 bits, which drives
+the crossbar flit. ``stash_tready`` follows the crossbar's ready for the beat
+in that register, so the stream runs at one beat a cycle while the slices take
+a flit a cycle, and no stream input reaches a slice in the cycle it arrives.
+Padding beats are made in the same register while ``stash_tready`` is low. A
+dropped record and the cut tail of a long packet are taken at full rate
+without using the register.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Item
+     - Use
+   * - ``wr_tag``
+     - Record number modulo 16, the record's slot
+   * - ``rd_tag[0]``
+     - Line of the record: 0 for beats 0 and 1, 1 for beats 2 and 3
+   * - Slots
+     - 16 records between acceptance and ``STASH_PROD``, two acknowledgement
+       bits each. A first beat waits while all 16 are in use, which covers
+       about 64 cycles of slice round trip at full rate.
+   * - Record address
+     - A register stepped by one record at each accepted record and reloaded
+       with the base at ring entry 0, so no adder on the ring offset is needed
+
+The producer pointer takes at most one record a cycle and shows a record two
+cycles after its second acknowledgement. The ring-full test and the
+``STASH_CONS`` check are made combinationally from the pointers as they stand
+in the cycle of the first beat or of the write. Whether the ring ends within
+2^40 is kept in a flag that follows ``STASH_BASE`` and ``STASH_SIZE`` a cycle
+later, which is always ahead of the ``STASH_CTRL`` write that enables.
+
+When software enables the ring, the engine asks the maintenance controller
+(origin ``ORG_STASH``) to ZERO the ring's range in its partition and holds
+``stash_tready`` low until that is done. Every ring line is then resident and
+DIRTY before the first record, so a STASH hits, writes no tag and costs no
+bubble from the first record on. The command's range is held in the record
+address register and a copy of ``STASH_SIZE``, so a disable and new settings
+while the command waits do not change it. A ring that ends exactly at 2^40
+has an end line that the command's 34-bit field cannot hold. Its range then
+ends one line early, and the ring's last line is allocated by its first
+STASH.
+
+The engine keeps ``STASH_CTRL``, ``STASH_BASE_LO``, ``STASH_BASE_HI``,
+``STASH_SIZE``, ``STASH_PROD``, ``STASH_CONS``, ``STASH_DROP`` and
+``STASH_MALFORMED`` itself and answers its register window in the cycle of the
+access. It sends one-cycle pulses to the register block for the two
+interrupts.
 
 Maintenance
 ===========
@@ -495,6 +539,18 @@ ANDs the four and registers the result into ``top_slc_issue_en``,
 ``top_ing_ready_en`` and ``top_regs_init_done``. Until then the AXI and
 stream ports keep their ready signals low and no slice issues from any source.
 APB is served at once, and a command written during the walk waits for it.
+
+Register block
+==============
+
+``frb_regs`` decodes APB and keeps the identification, status, interrupt,
+partition and counter registers. The sketch (0x080 to 0x0BF), stash (0x0C0
+to 0x0FF) and maintenance (0x100 to 0x17F) windows are passed to their
+engines: the access is loaded into a register in the setup phase, the valid is
+high in every cycle of the access phase, and the engine answers ready, data
+and error in the same cycle. ``apb_pready`` follows the engine's ready, which
+only ``SLOT_DATA`` holds low. Events of the slices and engines are registered
+once before they reach the counters and ``IRQ_STATUS``.
 
 RAMs
 ====

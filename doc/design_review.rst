@@ -110,8 +110,9 @@ Every named test is run by ``make test``.
      - medium
      - A consumer write outside the range from the current consumer pointer
        to the producer pointer is refused with PSLVERR.
-     - ``dv/top``: stale and future consumer values written, then the ring
-       filled. Not yet covered.
+     - ``stash_cons`` in ``dv/unit/stash``: stale, future and wrapped
+       consumer values refused, then the ring filled. The top-level test
+       waits for the engine to be connected.
    * - 9
      - Two back-to-back misses in one set of a two-way partition, one way
        already pending, both choose the free way, because T1 does not see
@@ -227,8 +228,10 @@ Every named test is run by ``make test``.
      - A write that leaves an enabled ring's partition with an empty mask, or
        enables a ring on one, is refused with PSLVERR. A STASH parked on a
        failed fill still writes and validates its whole line.
-     - ``dv/top``: register test of the refused writes; ``dv/slice``: STASH
-       parked behind a failing read. Not yet covered.
+     - ``regs_directed`` (the refused ``PART_MASK`` write) and
+       ``stash_regs`` (the refused enable) test the units. The top-level
+       register test and the STASH parked behind a failing read in
+       ``dv/slice`` are not yet covered.
    * - E
      - On the ring's first lap every STASH missed and wrote its tag, which
        costs a bubble each. The plan measured the stash and sketch targets
@@ -237,8 +240,9 @@ Every named test is run by ``make test``.
      - Enabling the ring zeroes its range first, with ``stash_tready`` low,
        so stash lines hit DIRTY lines from the first record, and the targets
        are measured from the first record.
-     - ``dv/top``: stash at full rate beside Zipf 1.1 updates from the first
-       record, with no drops. Not yet covered.
+     - ``stash_zero`` checks that the stream is held until the zeroing ends
+       and taken right after it. ``dv/top``: stash at full rate beside Zipf
+       1.1 updates from the first record, with no drops. Not yet covered.
    * - R1
      - Zipf 1.1 updates at 0.8 a cycle and the stash at one beat a cycle send
        a slice 0.8 one-flit SKETCH ops and one two-flit STASH every eight

@@ -786,6 +786,46 @@ Sketch engine
 Stash engine
 ------------
 
+The engine is tested on its own by ``dv/unit/stash``. Its testbench stands in
+for the crossbar, the slices and the maintenance controller: flits meet random
+backpressure, each line is acknowledged after a random delay, in order within
+a slice and out of order across slices, and the zeroing ends after a delay
+the test can hold. A reference written from *Fribourg-LLC interface* checks
+every flit (line, half, partition, slice, data with padding and cuts), the
+zeroing command, every register answer, ``STASH_PROD`` in every idle cycle
+against the acknowledged records (at most all of them, and every record no
+later than four cycles after its turn), and the counters and pulses.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Unit test
+     - Case
+   * - ``stash_basic``, ``stash_framing``
+     - Four-beat records, and packets of one to nine beats
+   * - ``stash_full``, ``stash_cons``
+     - A ring of four records that fills and drops, partial consumption,
+       stale, future and wrapped ``STASH_CONS`` values (row 8)
+   * - ``stash_regs``
+     - Reset values, strobes, unmapped words and every refusal of
+       ``STASH_CTRL``, ``STASH_BASE`` and ``STASH_SIZE``, a ring ending at
+       2^40, an enable on an empty mask (row D)
+   * - ``stash_zero``
+     - ``stash_tready`` and ``STATUS.STASH_READY`` held until the zeroing's
+       done pulse (row E)
+   * - ``stash_disable``, ``stash_reset``, ``stash_first_cycle``
+     - Disable inside a record, reset in mid-stream, a transfer in the first
+       cycle of ``top_stash_en``
+   * - ``stash_random``, ``stash_random_stall``, ``stash_held_acks``
+     - Random mixes with disables and new settings, heavy backpressure and
+       late acknowledgements, and acknowledgements held back
+   * - ``stash_rate``, ``stash_rate_slow_ack``
+     - Back-to-back records with acknowledgements after 10 and after 10 to
+       30 cycles. The stream must take one beat a cycle with no drop.
+
+The top-level tests below wait for the engine to be connected.
+
 .. list-table::
    :header-rows: 1
    :widths: 24 38 38

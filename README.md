@@ -77,21 +77,22 @@ are not written yet.
 | Message protocol model | no error | 7,814,388 states, no error | `make model` |
 | Pipeline protocol model | no error | 2,602,653 states, no error | `make model` |
 
-The flop counts leave out the units not built yet. The throughput targets for
+The flop counts leave out the units not built yet and the stash engine, which the top level does not instantiate yet. The throughput targets for
 sketch updates (0.45 and 0.8 row updates a cycle per slice) and the stash
 stream are not measured, because those engines are not built.
 
 ## Known issues
 
 - AXI atomics (AWATOP not zero) complete with SLVERR and change nothing, because the atomic unit and coalescing buffer are not built. `top_atomic` fails for this reason.
-- The sketch and stash engines are not built, so `dig_tready` and `stash_tready` stay low and their registers answer as unmapped addresses. `top_streams` fails for this reason.
+- The sketch engine is not built. The stash engine (`rtl/frb_stash.sv`) is built and tested on its own in `dv/unit/stash`, but the top level does not instantiate it yet. `dig_tready` and `stash_tready` therefore stay low, and the register block answers the sketch and stash windows as unmapped addresses. `top_streams` fails for this reason.
 - Maintenance (clean, invalidate, zero) is not built, and its registers answer as unmapped addresses.
+- A stash ring that ends exactly at 2^40 is zeroed up to its last line only, because the maintenance command's end line has 34 bits. That line is allocated by its first STASH, which costs one tag write.
 - The sketch and stash throughput targets and their combined target are not measured, because those engines are not built.
 - `top_fill_bandwidth` fails: fills reach 12.4 GB/s against the required 16 GB/s, because the 256-bit memory read channel caps fills at 12.8 GB/s at 400 MHz.
 - Place and route, the equivalence check of the routed netlist, gate-level simulation and formal proofs have not been run, and their make targets do not exist yet.
 - Timing is known only from the synthesis layout estimate (+11.3 ps, worst path in a slice's tag pipeline), which meets the clock with little margin. Before wide nets are buffered, synthesis reports -479 ps (in a slice's op pool issue logic and in the order tracker's response path); these paths have not been shortened further.
 - A hand count of the complete design (coalescing buffer included) gives about 12,300 flops a slice, over the limit of 12,000. It has not been confirmed by synthesis.
-- Design-review findings that need units not built yet have no test: rows 1, 3, 6, 8, 11, 12, A, B, D, E, R1 to R4 and R6 of `doc/design_review.rst`, and the maintenance parts of rows 2, 5 and 10.
+- Design-review findings that need units not built yet have no test: rows 1, 3, 6, 11, 12, A, B, R1 to R4 and R6 of `doc/design_review.rst`, and the maintenance parts of rows 2, 5 and 10. Rows 8, D and E are tested in the units only (`dv/unit/stash`, `dv/unit/regs`), not yet at the top level.
 - The data array assumes that a macro's read data stays valid while a fill writes another row of the same macro pair. The simulation models behave so, but the macros' Liberty files do not state it.
 - While a fill beat is written, every data-stage write in the slice waits a cycle, because there is one write bus per line half.
 - The op pool grants a first flit beside another op's second flit only when the first flit's source is already waiting, so two sources that stream writes into one slice reach about 1.33 flits a cycle rather than two. The stash-beside-sketch budget (review row R1) counts on the pair.
