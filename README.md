@@ -86,6 +86,7 @@ stream are not measured, because those engines are not built.
 - AXI atomics (AWATOP not zero) complete with SLVERR and change nothing, because the atomic unit and coalescing buffer are not built. `top_atomic` fails for this reason.
 - The sketch engine is not built. The stash engine (`rtl/frb_stash.sv`) is built and tested on its own in `dv/unit/stash`, but the top level does not instantiate it yet. `dig_tready` and `stash_tready` therefore stay low, and the register block answers the sketch and stash windows as unmapped addresses. `top_streams` fails for this reason.
 - Maintenance (clean, invalidate, zero) is not built, and its registers answer as unmapped addresses.
+- The op pool grants a source one cycle after the source first offers a flit to that slice. The stash engine moves to another slice with every line, so from the grant logic it is expected to lose a cycle per line and reach about two beats in three cycles at the top level, although it takes one beat a cycle against the prompt stand-in of `stash_rate`. This is not measured, because the engine is not connected yet.
 - A stash ring that ends exactly at 2^40 is zeroed up to its last line only, because the maintenance command's end line has 34 bits. That line is allocated by its first STASH, which costs one tag write.
 - The sketch and stash throughput targets and their combined target are not measured, because those engines are not built.
 - `top_fill_bandwidth` fails: fills reach 12.4 GB/s against the required 16 GB/s, because the 256-bit memory read channel caps fills at 12.8 GB/s at 400 MHz.
