@@ -27,25 +27,25 @@ module frb_regs
     output part_mode_t [NUM_PARTS-1:0]               regs_slc_part_mode,
 
     // Sketch register window
-    output logic                  regs_skt_acc_valid,
-    output reg_acc_t              regs_skt_acc,
-    input  logic                  skt_regs_acc_ready,
-    input  logic [APB_DATA_W-1:0] skt_regs_acc_rdata,
-    input  logic                  skt_regs_acc_err,
+    output logic                      regs_skt_acc_valid,
+    output reg_acc_t                  regs_skt_acc,
+    input  logic                      skt_regs_acc_ready,
+    input  logic     [APB_DATA_W-1:0] skt_regs_acc_rdata,
+    input  logic                      skt_regs_acc_err,
 
     // Stash register window
-    output logic                  regs_stash_acc_valid,
-    output reg_acc_t              regs_stash_acc,
-    input  logic                  stash_regs_acc_ready,
-    input  logic [APB_DATA_W-1:0] stash_regs_acc_rdata,
-    input  logic                  stash_regs_acc_err,
+    output logic                      regs_stash_acc_valid,
+    output reg_acc_t                  regs_stash_acc,
+    input  logic                      stash_regs_acc_ready,
+    input  logic     [APB_DATA_W-1:0] stash_regs_acc_rdata,
+    input  logic                      stash_regs_acc_err,
 
     // Maintenance register window
-    output logic                  regs_mnt_acc_valid,
-    output reg_acc_t              regs_mnt_acc,
-    input  logic                  mnt_regs_acc_ready,
-    input  logic [APB_DATA_W-1:0] mnt_regs_acc_rdata,
-    input  logic                  mnt_regs_acc_err,
+    output logic                      regs_mnt_acc_valid,
+    output reg_acc_t                  regs_mnt_acc,
+    input  logic                      mnt_regs_acc_ready,
+    input  logic     [APB_DATA_W-1:0] mnt_regs_acc_rdata,
+    input  logic                      mnt_regs_acc_err,
 
     // Engine status
     input logic              stash_regs_ring_en,
@@ -75,10 +75,10 @@ module frb_regs
   localparam part_mode_t PART_MODE_RESET = '{add_mode: ADD_WRAP, lane_w: LANE_32};
 
   typedef enum logic [2:0] {
-    CNT_HIT      = 3'd0,
-    CNT_MISS     = 3'd1,
-    CNT_WB       = 3'd2,
-    CNT_WB_ERR   = 3'd3,
+    CNT_HIT         = 3'd0,
+    CNT_MISS        = 3'd1,
+    CNT_WB          = 3'd2,
+    CNT_WB_ERR      = 3'd3,
     CNT_FILL_ERR    = 3'd4,
     CNT_DIGEST_DROP = 3'd5,
     CNT_UPDATE_DROP = 3'd6
@@ -263,7 +263,7 @@ module frb_regs
 
   // Access phase, byte lanes and write checks
   assign access = phase && window_ready;
-  assign write  = access && apb_pwrite;
+  assign write = access && apb_pwrite;
 
   always_comb begin
     for (int b = 0; b < BYTES; b++) begin
@@ -293,15 +293,14 @@ module frb_regs
   always_comb begin
     read_value = '0;
     case (decode.sel)
-      SEL_ID:         read_value = BLOCK_ID;
-      SEL_STATUS:
-      read_value = APB_DATA_W'({stash_regs_ready, mnt_regs_busy, top_regs_init_done});
+      SEL_ID: read_value = BLOCK_ID;
+      SEL_STATUS: read_value = APB_DATA_W'({stash_regs_ready, mnt_regs_busy, top_regs_init_done});
       SEL_IRQ_STATUS: read_value = APB_DATA_W'(irq_status_q);
       SEL_IRQ_ENABLE: read_value = APB_DATA_W'(irq_enable_q);
-      SEL_PART_MASK:  read_value = APB_DATA_W'(way_mask_q[decode.index]);
-      SEL_PART_MODE:  read_value = APB_DATA_W'(part_mode_q[decode.index]);
-      SEL_COUNTER:    read_value = counter_value;
-      default:        read_value = '0;
+      SEL_PART_MASK: read_value = APB_DATA_W'(way_mask_q[decode.index]);
+      SEL_PART_MODE: read_value = APB_DATA_W'(part_mode_q[decode.index]);
+      SEL_COUNTER: read_value = counter_value;
+      default: read_value = '0;
     endcase
   end
 
@@ -390,7 +389,7 @@ module frb_regs
       evt_q        <= '0;
       engine_evt_q <= '0;
     end else begin
-      evt_q        <= slc_regs_evt;
+      evt_q <= slc_regs_evt;
       engine_evt_q <= '{
           digest_drop: skt_regs_digest_drop,
           slot_idle: skt_regs_slot_idle,

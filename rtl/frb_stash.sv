@@ -14,10 +14,10 @@ module frb_stash
     input  logic              stash_tlast,
 
     // STASH ops through the crossbar
-    output logic                 stash_xbar_req_valid,
-    input  logic                 xbar_stash_req_ready,
-    output logic [  SLICE_W-1:0] stash_xbar_req_slice,
-    output req_flit_t            stash_xbar_req_flit,
+    output logic                    stash_xbar_req_valid,
+    input  logic                    xbar_stash_req_ready,
+    output logic      [SLICE_W-1:0] stash_xbar_req_slice,
+    output req_flit_t               stash_xbar_req_flit,
 
     // Line acknowledgements, one per slice, always accepted
     input logic [NUM_SLICES-1:0] slc_stash_rsp_valid,
@@ -32,13 +32,13 @@ module frb_stash
     input  logic       mnt_stash_cmd_done,
 
     // Register window
-    input  logic                  regs_stash_acc_valid,
+    input  logic                      regs_stash_acc_valid,
     /* verilator lint_off UNUSEDSIGNAL */  // the register block decodes the window
-    input  reg_acc_t              regs_stash_acc,
+    input  reg_acc_t                  regs_stash_acc,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic                  stash_regs_acc_ready,
-    output logic [APB_DATA_W-1:0] stash_regs_acc_rdata,
-    output logic                  stash_regs_acc_err,
+    output logic                      stash_regs_acc_ready,
+    output logic     [APB_DATA_W-1:0] stash_regs_acc_rdata,
+    output logic                      stash_regs_acc_err,
 
     // Partition masks
     input logic [NUM_PARTS-1:0][NUM_WAYS-1:0] regs_stash_way_mask,
@@ -89,84 +89,84 @@ module frb_stash
   } stash_ctrl_t;
 
   // Ring configuration and pointers
-  logic                                ring_en_q;
-  logic        [  PART_W-1:0]          ring_part_q;
-  logic        [  BASE_W-1:0]          base_q;
-  logic        [  SIZE_W-1:0]          size_q;
-  logic                                fits_q;
-  logic        [   PTR_W-1:0]          prod_q;
-  logic        [   PTR_W-1:0]          cons_q;
-  logic        [   PTR_W-1:0]          issued_q;
-  logic        [   CNT_W-1:0]          drop_cnt_q;
-  logic        [   CNT_W-1:0]          malformed_cnt_q;
-  logic                                drop_q;
-  logic                                malformed_q;
+  logic                                    ring_en_q;
+  logic        [    PART_W-1:0]            ring_part_q;
+  logic        [    BASE_W-1:0]            base_q;
+  logic        [    SIZE_W-1:0]            size_q;
+  logic                                    fits_q;
+  logic        [     PTR_W-1:0]            prod_q;
+  logic        [     PTR_W-1:0]            cons_q;
+  logic        [     PTR_W-1:0]            issued_q;
+  logic        [     CNT_W-1:0]            drop_cnt_q;
+  logic        [     CNT_W-1:0]            malformed_cnt_q;
+  logic                                    drop_q;
+  logic                                    malformed_q;
 
   // Ring zeroing
-  logic                                zero_wait_q;
-  logic                                cmd_valid_q;
-  logic        [  SIZE_W-1:0]          cmd_size_q;
+  logic                                    zero_wait_q;
+  logic                                    cmd_valid_q;
+  logic        [    SIZE_W-1:0]            cmd_size_q;
 
   // Packet framing
-  logic                                pkt_open_q;
-  logic                                pkt_keep_q;
-  logic        [   PKT_W-1:0]          pkt_beats_q;
-  logic                                pad_q;
+  logic                                    pkt_open_q;
+  logic                                    pkt_keep_q;
+  logic        [     PKT_W-1:0]            pkt_beats_q;
+  logic                                    pad_q;
 
   // Output register, one beat of the current record
-  logic                                out_valid_q;
-  logic        [  DATA_W-1:0]          out_data_q;
-  logic        [  BEAT_W-1:0]          out_beat_q;
-  logic        [  BASE_W-1:0]          rec_addr_q;
-  logic        [  PART_W-1:0]          rec_part_q;
+  logic                                    out_valid_q;
+  logic        [    DATA_W-1:0]            out_data_q;
+  logic        [    BEAT_W-1:0]            out_beat_q;
+  logic        [    BASE_W-1:0]            rec_addr_q;
+  logic        [    PART_W-1:0]            rec_part_q;
 
   // Line acknowledgements of the records in flight
-  logic        [   TRACK-1:0][ LINES-1:0] ack_q;
+  logic        [     TRACK-1:0][LINES-1:0] ack_q;
 
   // Stream side
-  logic                                ring_ready;
-  logic        [   PTR_W-1:0]          ring_used;
-  logic                                ring_full;
-  logic        [ TRACK_W:0]            in_flight;
-  logic                                track_full;
-  logic                                keep_new;
-  logic                                out_fire;
-  logic                                out_free;
-  logic                                accept;
-  logic                                start;
-  logic                                keep;
-  logic        [   PKT_W-1:0]          beat;
-  logic                                beat_load;
-  logic                                pad_load;
-  logic                                rec_busy;
-  logic        [  BASE_W-1:0]          rec_addr_next;
-  logic        [SIZE_MAX-1:0]          ring_mask;
-  logic                                drop_evt;
-  logic                                malformed_evt;
+  logic                                    ring_ready;
+  logic        [     PTR_W-1:0]            ring_used;
+  logic                                    ring_full;
+  logic        [     TRACK_W:0]            in_flight;
+  logic                                    track_full;
+  logic                                    keep_new;
+  logic                                    out_fire;
+  logic                                    out_free;
+  logic                                    accept;
+  logic                                    start;
+  logic                                    keep;
+  logic        [     PKT_W-1:0]            beat;
+  logic                                    beat_load;
+  logic                                    pad_load;
+  logic                                    rec_busy;
+  logic        [    BASE_W-1:0]            rec_addr_next;
+  logic        [  SIZE_MAX-1:0]            ring_mask;
+  logic                                    drop_evt;
+  logic                                    malformed_evt;
 
   // Acknowledgements and the producer pointer
-  logic        [   TRACK-1:0][ LINES-1:0] ack_set;
-  logic        [ TRACK_W-1:0]          head;
-  logic                                advance;
-  logic        [   LA_W-1:0]           out_la;
-  logic        [ TRACK_W-1:0]          out_slot;
+  logic        [     TRACK-1:0][LINES-1:0] ack_set;
+  logic        [   TRACK_W-1:0]            head;
+  logic                                    advance;
+  logic        [      LA_W-1:0]            out_la;
+  logic        [   TRACK_W-1:0]            out_slot;
 
   // Register window
-  logic        [  WORD_W-1:0]          word;
-  logic                                mapped;
-  logic        [APB_DATA_W-1:0]        read_value;
-  logic        [APB_DATA_W-1:0]        byte_mask;
-  logic        [APB_DATA_W-1:0]        merged;
+  logic        [    WORD_W-1:0]            word;
+  logic                                    mapped;
+  logic        [APB_DATA_W-1:0]            read_value;
+  logic        [APB_DATA_W-1:0]            byte_mask;
+  logic        [APB_DATA_W-1:0]            merged;
   /* verilator lint_off UNUSEDSIGNAL */  // reserved bits of STASH_CTRL
-  stash_ctrl_t                         ctrl_new;
+  stash_ctrl_t                             ctrl_new;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                                ring_set;
-  logic        [   PTR_W-1:0]          cons_step;
-  logic        [   PTR_W-1:0]          cons_room;
-  logic                                refused;
-  logic                                wr;
-  logic        [   LA_W-1:0]           zero_start;
-  logic        [     LA_W:0]           zero_end;
+  logic                                    ring_set;
+  logic        [     PTR_W-1:0]            cons_step;
+  logic        [     PTR_W-1:0]            cons_room;
+  logic                                    refused;
+  logic                                    wr;
+  logic        [      LA_W-1:0]            zero_start;
+  logic        [        LA_W:0]            zero_end;
 
   // Ring state
   assign ring_ready = ring_en_q && !zero_wait_q;
@@ -178,8 +178,8 @@ module frb_stash
 
   // Accept the stream; a dropped record and the cut tail of a long packet
   // are taken at full rate without touching the output register
-  assign out_fire = out_valid_q && xbar_stash_req_ready;
-  assign out_free = !out_valid_q || out_fire;
+  assign out_fire   = out_valid_q && xbar_stash_req_ready;
+  assign out_free   = !out_valid_q || out_fire;
 
   always_comb begin
     stash_tready = 1'b0;
@@ -194,12 +194,12 @@ module frb_stash
     end
   end
 
-  assign accept    = stash_tvalid && stash_tready;
-  assign start     = accept && !pkt_open_q;
-  assign keep      = pkt_open_q ? pkt_keep_q : keep_new;
-  assign beat      = pkt_open_q ? pkt_beats_q : '0;
+  assign accept = stash_tvalid && stash_tready;
+  assign start = accept && !pkt_open_q;
+  assign keep = pkt_open_q ? pkt_keep_q : keep_new;
+  assign beat = pkt_open_q ? pkt_beats_q : '0;
   assign beat_load = accept && keep && (beat < PKT_W'(BEATS));
-  assign pad_load  = pad_q && out_free;
+  assign pad_load = pad_q && out_free;
 
   assign drop_evt = start && !keep_new;
   assign malformed_evt = accept && ((stash_tlast && (beat < PKT_W'(BEATS - 1))) ||
@@ -234,8 +234,7 @@ module frb_stash
     end
   end
 
-  assign rec_addr_next = ((issued_q[SIZE_MAX-1:0] & ring_mask) == '0) ? base_q :
-      rec_addr_q + 1'b1;
+  assign rec_addr_next = ((issued_q[SIZE_MAX-1:0] & ring_mask) == '0) ? base_q : rec_addr_q + 1'b1;
 
   // Load the output register with stream beats and padding
   always_ff @(posedge clk or negedge rst_n) begin
@@ -332,12 +331,12 @@ module frb_stash
     end
   end
 
-  assign merged   = (read_value & ~byte_mask) | (regs_stash_acc.wdata & byte_mask);
+  assign merged = (read_value & ~byte_mask) | (regs_stash_acc.wdata & byte_mask);
   assign ctrl_new = stash_ctrl_t'(merged);
 
   // Check writes against the refusal rules
-  assign rec_busy  = (pkt_open_q && pkt_keep_q) || pad_q || out_valid_q || (in_flight != '0);
-  assign ring_set  = !ring_en_q && ctrl_new.enable;
+  assign rec_busy = (pkt_open_q && pkt_keep_q) || pad_q || out_valid_q || (in_flight != '0);
+  assign ring_set = !ring_en_q && ctrl_new.enable;
   assign cons_step = merged[PTR_W-1:0] - cons_q;
   assign cons_room = prod_q - cons_q;
 
@@ -458,7 +457,7 @@ module frb_stash
   // A ring that ends at 2^40 has an end line the command cannot hold; its last
   // line is left out, and the first STASH to it allocates without a fill
   assign zero_start = {rec_addr_q, 1'b0};
-  assign zero_end   = {1'b0, zero_start} + ((LA_W + 1)'(LINES) << cmd_size_q);
+  assign zero_end = {1'b0, zero_start} + ((LA_W + 1)'(LINES) << cmd_size_q);
 
   assign stash_mnt_cmd_valid = cmd_valid_q;
   assign stash_mnt_cmd = '{

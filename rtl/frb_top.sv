@@ -527,20 +527,20 @@ module frb_top
 
   // Registers
   frb_regs u_regs (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .apb_psel          (apb_psel),
-      .apb_penable       (apb_penable),
-      .apb_pwrite        (apb_pwrite),
-      .apb_paddr         (apb_paddr),
-      .apb_pwdata        (apb_pwdata),
-      .apb_pstrb         (apb_pstrb),
-      .apb_pprot         (apb_pprot),
-      .apb_pready        (apb_pready),
-      .apb_prdata        (apb_prdata),
-      .apb_pslverr       (apb_pslverr),
-      .regs_slc_way_mask (regs_slc_way_mask),
-      .regs_slc_part_mode(regs_slc_part_mode),
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .apb_psel            (apb_psel),
+      .apb_penable         (apb_penable),
+      .apb_pwrite          (apb_pwrite),
+      .apb_paddr           (apb_paddr),
+      .apb_pwdata          (apb_pwdata),
+      .apb_pstrb           (apb_pstrb),
+      .apb_pprot           (apb_pprot),
+      .apb_pready          (apb_pready),
+      .apb_prdata          (apb_prdata),
+      .apb_pslverr         (apb_pslverr),
+      .regs_slc_way_mask   (regs_slc_way_mask),
+      .regs_slc_part_mode  (regs_slc_part_mode),
       .regs_skt_acc_valid  (regs_skt_acc_valid),
       .regs_skt_acc        (regs_skt_acc),
       .skt_regs_acc_ready  (1'b1),
@@ -566,9 +566,9 @@ module frb_top
       .stash_regs_drop     (1'b0),
       .stash_regs_malformed(1'b0),
       .mnt_regs_done       (1'b0),
-      .top_regs_init_done(top_init_done_q),
-      .slc_regs_evt      (slc_regs_evt),
-      .irq               (irq)
+      .top_regs_init_done  (top_init_done_q),
+      .slc_regs_evt        (slc_regs_evt),
+      .irq                 (irq)
   );
 
   // Inputs and outputs with no unit behind them yet

@@ -40,7 +40,7 @@ module frb_regs_chk
 
   assign bus_acc = '{write: apb_pwrite, addr: apb_paddr, wdata: apb_pwdata, strb: apb_pstrb};
 
-  assign access = apb_psel && apb_penable && apb_pready;
+  assign access  = apb_psel && apb_penable && apb_pready;
 
   // Requester side of APB
   a_enable_needs_select :
@@ -84,8 +84,9 @@ module frb_regs_chk
   // than a clock leaves it low for one cycle with no transfer open. Only SLOT_DATA
   // may insert wait states.
   a_no_wait_states :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    apb_psel && apb_penable && $past(rst_n) && !regs_skt_acc_valid |-> apb_pready);
+  assert property (@(posedge clk) disable iff (!rst_n) apb_psel && apb_penable && $past(
+      rst_n
+  ) && !regs_skt_acc_valid |-> apb_pready);
 
   a_wait_only_slot_data :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -101,8 +102,9 @@ module frb_regs_chk
 
   // Window accesses
   a_one_window :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    $onehot0({regs_skt_acc_valid, regs_stash_acc_valid, regs_mnt_acc_valid}));
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {regs_skt_acc_valid, regs_stash_acc_valid, regs_mnt_acc_valid}
+  ));
 
   a_window_in_access :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -116,14 +118,17 @@ module frb_regs_chk
   a_window_held :
   assert property (@(posedge clk) disable iff (!rst_n)
     regs_skt_acc_valid && !skt_regs_acc_ready |=> !rst_n ||
-      (regs_skt_acc_valid && $stable(regs_skt_acc)));
+      (regs_skt_acc_valid && $stable(
+      regs_skt_acc
+  )));
 
   // The enabled ring's partition never loses its last way through this block
   a_ring_mask_kept :
   assert property (@(posedge clk) disable iff (!rst_n)
     stash_regs_ring_en && (regs_slc_way_mask[stash_regs_ring_part] != '0) ##1
-      stash_regs_ring_en && $stable(stash_regs_ring_part) |->
-      regs_slc_way_mask[stash_regs_ring_part] != '0);
+      stash_regs_ring_en && $stable(
+      stash_regs_ring_part
+  ) |-> regs_slc_way_mask[stash_regs_ring_part] != '0);
 
   a_error_only_in_access :
   assert property (@(posedge clk) disable iff (!rst_n) apb_pslverr |-> access);
@@ -156,31 +161,31 @@ module frb_regs_chk
 endmodule
 
 bind frb_regs frb_regs_chk u_frb_regs_chk (
-    .clk               (clk),
-    .rst_n             (rst_n),
-    .apb_psel          (apb_psel),
-    .apb_penable       (apb_penable),
-    .apb_pwrite        (apb_pwrite),
-    .apb_paddr         (apb_paddr),
-    .apb_pwdata        (apb_pwdata),
-    .apb_pstrb         (apb_pstrb),
-    .apb_pready        (apb_pready),
-    .apb_prdata        (apb_prdata),
-    .apb_pslverr       (apb_pslverr),
-    .regs_skt_acc_valid(regs_skt_acc_valid),
-    .regs_skt_acc(regs_skt_acc),
-    .skt_regs_acc_ready(skt_regs_acc_ready),
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .apb_psel            (apb_psel),
+    .apb_penable         (apb_penable),
+    .apb_pwrite          (apb_pwrite),
+    .apb_paddr           (apb_paddr),
+    .apb_pwdata          (apb_pwdata),
+    .apb_pstrb           (apb_pstrb),
+    .apb_pready          (apb_pready),
+    .apb_prdata          (apb_prdata),
+    .apb_pslverr         (apb_pslverr),
+    .regs_skt_acc_valid  (regs_skt_acc_valid),
+    .regs_skt_acc        (regs_skt_acc),
+    .skt_regs_acc_ready  (skt_regs_acc_ready),
     .regs_stash_acc_valid(regs_stash_acc_valid),
-    .regs_stash_acc(regs_stash_acc),
+    .regs_stash_acc      (regs_stash_acc),
     .stash_regs_acc_ready(stash_regs_acc_ready),
-    .regs_mnt_acc_valid(regs_mnt_acc_valid),
-    .regs_mnt_acc(regs_mnt_acc),
-    .mnt_regs_acc_ready(mnt_regs_acc_ready),
-    .stash_regs_ring_en(stash_regs_ring_en),
+    .regs_mnt_acc_valid  (regs_mnt_acc_valid),
+    .regs_mnt_acc        (regs_mnt_acc),
+    .mnt_regs_acc_ready  (mnt_regs_acc_ready),
+    .stash_regs_ring_en  (stash_regs_ring_en),
     .stash_regs_ring_part(stash_regs_ring_part),
-    .regs_slc_way_mask (regs_slc_way_mask),
-    .regs_slc_part_mode(regs_slc_part_mode),
-    .irq_status_q      (irq_status_q),
-    .irq_enable_q      (irq_enable_q),
-    .irq               (irq)
+    .regs_slc_way_mask   (regs_slc_way_mask),
+    .regs_slc_part_mode  (regs_slc_part_mode),
+    .irq_status_q        (irq_status_q),
+    .irq_enable_q        (irq_enable_q),
+    .irq                 (irq)
 );

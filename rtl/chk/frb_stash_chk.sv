@@ -6,42 +6,42 @@
 module frb_stash_chk
   import frb_pkg::*;
 (
-    input logic                              clk,
-    input logic                              rst_n,
-    input logic                              top_stash_en,
-    input logic                              stash_tvalid,
-    input logic                              stash_tready,
-    input logic                              stash_tlast,
-    input logic                              stash_xbar_req_valid,
-    input logic                              xbar_stash_req_ready,
-    input logic      [      SLICE_W-1:0]     stash_xbar_req_slice,
-    input req_flit_t                         stash_xbar_req_flit,
-    input logic      [   NUM_SLICES-1:0]     slc_stash_rsp_valid,
-    input rsp_t      [   NUM_SLICES-1:0]     slc_stash_rsp,
-    input logic                              stash_mnt_cmd_valid,
-    input logic                              mnt_stash_cmd_ready,
-    input maint_cmd_t                        stash_mnt_cmd,
-    input logic                              mnt_stash_cmd_done,
-    input logic                              regs_stash_acc_valid,
-    input logic                              stash_regs_acc_ready,
-    input logic                              ring_en_q,
-    input logic                              zero_wait_q,
-    input logic                              pad_q,
-    input logic      [               15:0]   prod_q,
-    input logic      [               15:0]   cons_q,
-    input logic      [               15:0]   issued_q,
-    input logic      [                3:0]   size_q,
-    input logic      [               15:0][1:0] ack_q,
-    input logic      [                4:0]   in_flight
+    input logic                             clk,
+    input logic                             rst_n,
+    input logic                             top_stash_en,
+    input logic                             stash_tvalid,
+    input logic                             stash_tready,
+    input logic                             stash_tlast,
+    input logic                             stash_xbar_req_valid,
+    input logic                             xbar_stash_req_ready,
+    input logic       [   SLICE_W-1:0]      stash_xbar_req_slice,
+    input req_flit_t                        stash_xbar_req_flit,
+    input logic       [NUM_SLICES-1:0]      slc_stash_rsp_valid,
+    input rsp_t       [NUM_SLICES-1:0]      slc_stash_rsp,
+    input logic                             stash_mnt_cmd_valid,
+    input logic                             mnt_stash_cmd_ready,
+    input maint_cmd_t                       stash_mnt_cmd,
+    input logic                             mnt_stash_cmd_done,
+    input logic                             regs_stash_acc_valid,
+    input logic                             stash_regs_acc_ready,
+    input logic                             ring_en_q,
+    input logic                             zero_wait_q,
+    input logic                             pad_q,
+    input logic       [          15:0]      prod_q,
+    input logic       [          15:0]      cons_q,
+    input logic       [          15:0]      issued_q,
+    input logic       [           3:0]      size_q,
+    input logic       [          15:0][1:0] ack_q,
+    input logic       [           4:0]      in_flight
 );
 
   localparam int TRACK = 16;
 
-  logic                              flit_fire;
-  logic [TRACK-1:0][1:0]             ack_in;
+  logic                  flit_fire;
+  logic [TRACK-1:0][1:0] ack_in;
 
-  logic [15:0]                       ring_used;
-  logic [15:0]                       prod_used;
+  logic [     15:0]      ring_used;
+  logic [     15:0]      prod_used;
 
   assign flit_fire = stash_xbar_req_valid && xbar_stash_req_ready;
   assign ring_used = issued_q - cons_q;
@@ -62,19 +62,27 @@ module frb_stash_chk
   a_flit_held :
   assert property (@(posedge clk) disable iff (!rst_n)
     stash_xbar_req_valid && !xbar_stash_req_ready |=> !rst_n ||
-      (stash_xbar_req_valid && $stable(stash_xbar_req_flit) && $stable(stash_xbar_req_slice)));
+      (stash_xbar_req_valid && $stable(
+      stash_xbar_req_flit
+  ) && $stable(
+      stash_xbar_req_slice
+  )));
 
   a_flit_shape :
   assert property (@(posedge clk) disable iff (!rst_n)
     stash_xbar_req_valid |-> (stash_xbar_req_flit.hdr.kind == OP_STASH) &&
       stash_xbar_req_flit.hdr.full && (stash_xbar_req_flit.strb == '1) &&
       (stash_xbar_req_flit.last == stash_xbar_req_flit.half) &&
-      (stash_xbar_req_slice == slice_of(stash_xbar_req_flit.hdr.la)));
+      (stash_xbar_req_slice == slice_of(
+      stash_xbar_req_flit.hdr.la
+  )));
 
   a_first_half_next :
   assert property (@(posedge clk) disable iff (!rst_n)
     flit_fire && !stash_xbar_req_flit.half ##1 stash_xbar_req_valid |-> !rst_n ||
-      (stash_xbar_req_flit.half && $stable(stash_xbar_req_flit.hdr)));
+      (stash_xbar_req_flit.half && $stable(
+      stash_xbar_req_flit.hdr
+  )));
 
   // Stream and zeroing
   a_ready_after_walk :
@@ -89,7 +97,9 @@ module frb_stash_chk
   a_cmd_held :
   assert property (@(posedge clk) disable iff (!rst_n)
     stash_mnt_cmd_valid && !mnt_stash_cmd_ready |=> !rst_n ||
-      (stash_mnt_cmd_valid && $stable(stash_mnt_cmd)));
+      (stash_mnt_cmd_valid && $stable(
+      stash_mnt_cmd
+  )));
 
   a_cmd_while_waiting :
   assert property (@(posedge clk) disable iff (!rst_n) stash_mnt_cmd_valid |-> zero_wait_q);
@@ -112,16 +122,14 @@ module frb_stash_chk
   assert property (@(posedge clk) disable iff (!rst_n) in_flight <= 5'(TRACK));
 
   a_in_flight_exact :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    issued_q - prod_q == 16'(in_flight));
+  assert property (@(posedge clk) disable iff (!rst_n) issued_q - prod_q == 16'(in_flight));
 
   a_ring_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
     ring_en_q |-> ring_used <= (16'd1 << size_q));
 
   a_cons_behind_prod :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    prod_used <= ring_used);
+  assert property (@(posedge clk) disable iff (!rst_n) prod_used <= ring_used);
 
   a_size_legal :
   assert property (@(posedge clk) disable iff (!rst_n) (size_q >= 4'd1) && (size_q <= 4'd14));
@@ -132,8 +140,7 @@ module frb_stash_chk
     assign age = 4'(t) - prod_q[3:0];
 
     a_ack_in_flight :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      ack_in[t] != '0 |-> 5'(age) < in_flight);
+    assert property (@(posedge clk) disable iff (!rst_n) ack_in[t] != '0 |-> 5'(age) < in_flight);
 
     a_ack_once :
     assert property (@(posedge clk) disable iff (!rst_n) (ack_in[t] & ack_q[t]) == '0);
@@ -156,7 +163,9 @@ module frb_stash_chk
   // Stream protocol from the source
   a_stream_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-    stash_tvalid && !stash_tready |=> !rst_n || (stash_tvalid && $stable(stash_tlast)));
+    stash_tvalid && !stash_tready |=> !rst_n || (stash_tvalid && $stable(
+      stash_tlast
+  )));
 
 endmodule
 

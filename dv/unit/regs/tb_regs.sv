@@ -7,48 +7,48 @@ module tb_regs;
   logic rst_n = 0;
   always #1 clk = ~clk;
 
-  logic                                      psel = 0;
-  logic                                      penable = 0;
-  logic                                      pwrite = 0;
-  logic       [APB_ADDR_W-1:0]               paddr = 0;
-  logic       [APB_DATA_W-1:0]               pwdata = 0;
-  logic       [           3:0]               pstrb = 0;
-  logic                                      pready;
-  logic       [APB_DATA_W-1:0]               prdata;
-  logic                                      pslverr;
-  logic       [ NUM_PARTS-1:0][NUM_WAYS-1:0] way_mask;
-  part_mode_t [ NUM_PARTS-1:0]               part_mode;
-  logic                                      init_done = 0;
-  slice_evt_t [NUM_SLICES-1:0]               evt = '0;
-  logic                                      irq;
+  logic                                        psel = 0;
+  logic                                        penable = 0;
+  logic                                        pwrite = 0;
+  logic       [APB_ADDR_W-1:0]                 paddr = 0;
+  logic       [APB_DATA_W-1:0]                 pwdata = 0;
+  logic       [           3:0]                 pstrb = 0;
+  logic                                        pready;
+  logic       [APB_DATA_W-1:0]                 prdata;
+  logic                                        pslverr;
+  logic       [ NUM_PARTS-1:0][  NUM_WAYS-1:0] way_mask;
+  part_mode_t [ NUM_PARTS-1:0]                 part_mode;
+  logic                                        init_done = 0;
+  slice_evt_t [NUM_SLICES-1:0]                 evt = '0;
+  logic                                        irq;
 
   // Engine windows, answered by the window models below
-  logic       [           2:0]               acc_valid;
-  reg_acc_t   [           2:0]               acc;
-  logic       [           2:0]               acc_ready;
+  logic       [           2:0]                 acc_valid;
+  reg_acc_t   [           2:0]                 acc;
+  logic       [           2:0]                 acc_ready;
   logic       [           2:0][APB_DATA_W-1:0] acc_rdata;
-  logic       [           2:0]               acc_err;
-  logic                                      ring_en = 0;
-  logic       [    PART_W-1:0]               ring_part = 0;
-  logic                                      stash_ready = 0;
-  logic                                      maint_busy = 0;
-  logic       [           5:0]               engine_evt = '0;
+  logic       [           2:0]                 acc_err;
+  logic                                        ring_en = 0;
+  logic       [    PART_W-1:0]                 ring_part = 0;
+  logic                                        stash_ready = 0;
+  logic                                        maint_busy = 0;
+  logic       [           5:0]                 engine_evt = '0;
 
   frb_regs u_dut (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .apb_psel          (psel),
-      .apb_penable       (penable),
-      .apb_pwrite        (pwrite),
-      .apb_paddr         (paddr),
-      .apb_pwdata        (pwdata),
-      .apb_pstrb         (pstrb),
-      .apb_pprot         (3'b000),
-      .apb_pready        (pready),
-      .apb_prdata        (prdata),
-      .apb_pslverr       (pslverr),
-      .regs_slc_way_mask (way_mask),
-      .regs_slc_part_mode(part_mode),
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .apb_psel            (psel),
+      .apb_penable         (penable),
+      .apb_pwrite          (pwrite),
+      .apb_paddr           (paddr),
+      .apb_pwdata          (pwdata),
+      .apb_pstrb           (pstrb),
+      .apb_pprot           (3'b000),
+      .apb_pready          (pready),
+      .apb_prdata          (prdata),
+      .apb_pslverr         (pslverr),
+      .regs_slc_way_mask   (way_mask),
+      .regs_slc_part_mode  (part_mode),
       .regs_skt_acc_valid  (acc_valid[0]),
       .regs_skt_acc        (acc[0]),
       .skt_regs_acc_ready  (acc_ready[0]),
@@ -74,9 +74,9 @@ module tb_regs;
       .stash_regs_drop     (engine_evt[3]),
       .stash_regs_malformed(engine_evt[4]),
       .mnt_regs_done       (engine_evt[5]),
-      .top_regs_init_done(init_done),
-      .slc_regs_evt      (evt),
-      .irq               (irq)
+      .top_regs_init_done  (init_done),
+      .slc_regs_evt        (evt),
+      .irq                 (irq)
   );
 
   // Window models: each holds one register per word and answers the first
@@ -84,11 +84,11 @@ module tb_regs;
   localparam logic [11:0] WINDOW_BASE[3] = '{12'h080, 12'h0C0, 12'h100};
   localparam logic [11:0] WINDOW_SIZE[3] = '{12'h040, 12'h040, 12'h080};
   logic [2:0][15:0][31:0] window_reg;
-  int                     wait_left      [3];
+  int                     wait_left           [3];
   int                     wait_states = 0;
-  int                     window_writes  [3];
-  int                     window_reads   [3];
-  int                     valid_cycles   [3];
+  int                     window_writes       [3];
+  int                     window_reads        [3];
+  int                     valid_cycles        [3];
   int                     protocol_errors = 0;
 
   always_comb begin
@@ -337,8 +337,14 @@ module tb_regs;
     check(value == 0 && !irq, "IRQ_STATUS cleared");
     begin
       int irq_bit[6];
-      irq_bit = '{IRQ_DIGEST_DROP, IRQ_SLOT_IDLE, IRQ_SLOT_READY, IRQ_STASH_DROP,
-                  IRQ_STASH_MALFORMED, IRQ_MAINT_DONE};
+      irq_bit = '{
+          IRQ_DIGEST_DROP,
+          IRQ_SLOT_IDLE,
+          IRQ_SLOT_READY,
+          IRQ_STASH_DROP,
+          IRQ_STASH_MALFORMED,
+          IRQ_MAINT_DONE
+      };
       for (int e = 0; e < 6; e++) begin
         @(negedge clk);
         engine_evt[e] = 1'b1;
@@ -360,8 +366,8 @@ module tb_regs;
     engine_evt[0] = 1'b0;
     repeat (3) @(negedge clk);
     rd_reg(REG_CNT_DIGEST_DROP, value, error);
-    check(value == 32'(model_cnt[5]) && value == 6, $sformatf("CNT_DIGEST_DROP %0d exp %0d",
-                                                              value, model_cnt[5]));
+    check(value == 32'(model_cnt[5]) && value == 6, $sformatf(
+          "CNT_DIGEST_DROP %0d exp %0d", value, model_cnt[5]));
     wr_reg(REG_IRQ_STATUS, 32'h1FF, 4'hF, error);
     wr_reg(REG_IRQ_ENABLE, 32'h0, 4'hF, error);
 
@@ -377,18 +383,23 @@ module tb_regs;
       check(!error, $sformatf("window %0d write error", w));
       wr_reg(address, 32'h0000_7700, 4'b0010, error);
       rd_reg(address, value, error);
-      check(!error && value == 32'hA5A5_7700 + 32'(w), $sformatf(
-            "window %0d read back %h", w, value));
+      check(!error && value == 32'hA5A5_7700 + 32'(w), $sformatf("window %0d read back %h", w, value
+            ));
       check(window_writes[w] == writes + 2 && window_reads[w] == reads + 1, $sformatf(
-            "window %0d saw %0d writes and %0d reads", w, window_writes[w] - writes,
-            window_reads[w] - reads));
+            "window %0d saw %0d writes and %0d reads",
+            w,
+            window_writes[w] - writes,
+            window_reads[w] - reads
+            ));
       rd_reg(WINDOW_BASE[w] + WINDOW_SIZE[w] - 12'h4, value, error);
       check(error && value == 0, $sformatf("window %0d unmapped word read", w));
       wr_reg(WINDOW_BASE[w] + 12'h10, 32'h1, 4'hF, error);
       check(error && window_reg[w][4] == 0, $sformatf("window %0d unmapped word write", w));
     end
-    check(window_reg[0][2] == 32'hA5A5_7700 && window_reg[1][2] == 32'hA5A5_7701 &&
-          window_reg[2][2] == 32'hA5A5_7702, "a window write reached another window");
+    check(
+        window_reg[0][2] == 32'hA5A5_7700 && window_reg[1][2] == 32'hA5A5_7701 &&
+          window_reg[2][2] == 32'hA5A5_7702,
+        "a window write reached another window");
     rd_reg(12'h0BC, value, error);
     check(error && valid_cycles[0] > 0, "last sketch word not forwarded");
     rd_reg(12'h17C, value, error);
@@ -411,8 +422,8 @@ module tb_regs;
       check(!error && valid_cycles[0] == start + 1, "wait states outside SLOT_DATA");
     end
     wait_states = 0;
-    check(protocol_errors == 0, $sformatf("%0d window cycles off the APB access phase",
-                                          protocol_errors));
+    check(protocol_errors == 0, $sformatf(
+          "%0d window cycles off the APB access phase", protocol_errors));
 
     $display("tb_regs: ring partition mask");
     ring_en   = 1;

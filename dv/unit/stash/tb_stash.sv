@@ -38,34 +38,34 @@ module tb_stash;
     int                  line;
   } ack_job_t;
 
-  logic                                clk = 0;
-  logic                                rst_n = 0;
-  logic                                top_en = 0;
-  logic                                tvalid = 0;
-  logic                                tready;
-  logic      [         DATA_W-1:0]     tdata = '0;
-  logic                                tlast = 0;
-  logic                                flit_valid;
-  logic                                flit_ready = 0;
-  logic      [        SLICE_W-1:0]     flit_slice;
-  req_flit_t                           flit;
-  logic      [     NUM_SLICES-1:0]     rsp_valid = '0;
-  rsp_t      [     NUM_SLICES-1:0]     rsp = '0;
-  logic                                cmd_valid;
-  logic                                cmd_ready = 0;
-  maint_cmd_t                          cmd;
-  logic                                cmd_done = 0;
-  logic                                acc_valid = 0;
-  reg_acc_t                            acc = '0;
-  logic                                acc_ready;
-  logic      [     APB_DATA_W-1:0]     acc_rdata;
-  logic                                acc_err;
-  logic      [      NUM_PARTS-1:0][NUM_WAYS-1:0] way_mask = '1;
-  logic                                ring_en;
-  logic      [         PART_W-1:0]     ring_part;
-  logic                                ring_ready;
-  logic                                drop_pulse;
-  logic                                malformed_pulse;
+  logic                                      clk = 0;
+  logic                                      rst_n = 0;
+  logic                                      top_en = 0;
+  logic                                      tvalid = 0;
+  logic                                      tready;
+  logic       [    DATA_W-1:0]               tdata = '0;
+  logic                                      tlast = 0;
+  logic                                      flit_valid;
+  logic                                      flit_ready = 0;
+  logic       [   SLICE_W-1:0]               flit_slice;
+  req_flit_t                                 flit;
+  logic       [NUM_SLICES-1:0]               rsp_valid = '0;
+  rsp_t       [NUM_SLICES-1:0]               rsp = '0;
+  logic                                      cmd_valid;
+  logic                                      cmd_ready = 0;
+  maint_cmd_t                                cmd;
+  logic                                      cmd_done = 0;
+  logic                                      acc_valid = 0;
+  reg_acc_t                                  acc = '0;
+  logic                                      acc_ready;
+  logic       [APB_DATA_W-1:0]               acc_rdata;
+  logic                                      acc_err;
+  logic       [ NUM_PARTS-1:0][NUM_WAYS-1:0] way_mask = '1;
+  logic                                      ring_en;
+  logic       [    PART_W-1:0]               ring_part;
+  logic                                      ring_ready;
+  logic                                      drop_pulse;
+  logic                                      malformed_pulse;
 
   always #CLK_HALF clk = ~clk;
 
@@ -104,61 +104,61 @@ module tb_stash;
   // Knobs
   // ------------------------------------------------------------------
 
-  string  test_name;
-  int     flit_stall_pct;
-  int     ack_min;
-  int     ack_max;
-  int     gap_pct;
-  int     cmd_stall_pct;
-  int     zero_delay;
-  bit     hold_zero = 0;
-  bit     hold_acks = 0;
+  string test_name;
+  int flit_stall_pct;
+  int ack_min;
+  int ack_max;
+  int gap_pct;
+  int cmd_stall_pct;
+  int zero_delay;
+  bit hold_zero = 0;
+  bit hold_acks = 0;
 
   // ------------------------------------------------------------------
   // Reference model, written from the interface specification
   // ------------------------------------------------------------------
 
-  bit              ref_en;
-  int              ref_part;
+  bit ref_en;
+  int ref_part;
   longint unsigned ref_base;  // address bits 39:7
-  int              ref_size;
-  bit              ref_zero_wait;
-  int              ref_issued;  // records accepted since the enable, not wrapped
-  int              ref_cons;  // 16-bit register value
-  int              ref_drop;
-  int              ref_malformed;
-  bit              ref_open;
-  bit              ref_keep;
-  int              ref_beats;
-  int              ref_record;
+  int ref_size;
+  bit ref_zero_wait;
+  int ref_issued;  // records accepted since the enable, not wrapped
+  int ref_cons;  // 16-bit register value
+  int ref_drop;
+  int ref_malformed;
+  bit ref_open;
+  bit ref_keep;
+  int ref_beats;
+  int ref_record;
   longint unsigned ref_cmd_start;
   longint unsigned ref_cmd_end;
-  int              ref_cmd_part;
-  exp_flit_t       exp_q[$];
-  ack_job_t        ack_q[NUM_SLICES][$];
+  int ref_cmd_part;
+  exp_flit_t exp_q[$];
+  ack_job_t ack_q[NUM_SLICES][$];
 
   // Per record of the current enable: line acknowledgement cycles
-  longint          ack_cycle0[int];
-  longint          ack_cycle1[int];
-  longint          turn_cycle[int];
-  int              done_count;  // records whose lines were all acknowledged, in order
-  int              prod_seen;
-  int              max_prod_lag;
-  int              ref_epoch;
+  longint ack_cycle0[int];
+  longint ack_cycle1[int];
+  longint turn_cycle[int];
+  int done_count;  // records whose lines were all acknowledged, in order
+  int prod_seen;
+  int max_prod_lag;
+  int ref_epoch;
 
   // Observed and checked
-  int              errors = 0;
-  longint          now = 0;
-  int              flits_seen = 0;
-  int              beats_in = 0;
-  int              beats_taken = 0;
-  int              drop_pulses = 0;
-  int              malformed_pulses = 0;
-  int              records_done_total = 0;
-  longint          first_beat_cycle;
-  longint          last_beat_cycle;
-  int              zero_cmds = 0;
-  longint          zero_done_cycle;
+  int errors = 0;
+  longint now = 0;
+  int flits_seen = 0;
+  int beats_in = 0;
+  int beats_taken = 0;
+  int drop_pulses = 0;
+  int malformed_pulses = 0;
+  int records_done_total = 0;
+  longint first_beat_cycle;
+  longint last_beat_cycle;
+  int zero_cmds = 0;
+  longint zero_done_cycle;
   logic [DATA_W-1:0] beat_store[$];
 
   task automatic fail(input string msg);
@@ -188,7 +188,9 @@ module tb_stash;
   int floor_ptr;
 
   function automatic int prod_floor(input longint cycle);
-    while (turn_cycle.exists(floor_ptr) && (turn_cycle[floor_ptr] + PROD_LAG <= cycle)) begin
+    while (turn_cycle.exists(
+        floor_ptr
+    ) && (turn_cycle[floor_ptr] + PROD_LAG <= cycle)) begin
       floor_ptr++;
     end
     return floor_ptr;
@@ -225,8 +227,8 @@ module tb_stash;
     ack_cycle1.delete();
     turn_cycle.delete();
     done_count = 0;
-    prod_seen  = 0;
-    floor_ptr  = 0;
+    prod_seen = 0;
+    floor_ptr = 0;
     drop_pulses = 0;
     malformed_pulses = 0;
     ref_epoch++;
@@ -290,7 +292,8 @@ module tb_stash;
         busy = writing_state();
         if (ref_en && merged[0] && new_part != ref_part) refuse = 1;
         else if (set && (way_mask[new_part] == 0 || ref_zero_wait ||
-                 (ref_base + (64'd1 << ref_size) > (64'd1 << 33)))) refuse = 1;
+                 (ref_base + (64'd1 << ref_size) > (64'd1 << 33))))
+          refuse = 1;
         else if (set && busy == 1) refuse = 1;
         else if (set && busy == -1) refuse = -1;
       end
@@ -329,7 +332,7 @@ module tb_stash;
           // 2^40 is zeroed up to its last line
           ref_cmd_end   = (ref_base << 1) + (64'd2 << ref_size);
           if (ref_cmd_end >= (64'd1 << LA_W)) ref_cmd_end = (64'd1 << LA_W) - 1;
-          ref_cmd_part  = int'(merged[6:4]);
+          ref_cmd_part = int'(merged[6:4]);
         end
         ref_en   = merged[0];
         ref_part = int'(merged[6:4]);
@@ -362,14 +365,14 @@ module tb_stash;
     if (ref_keep && b < 4) begin
       rec_la = (ref_base << 1) + 2 * longint'(ref_record % (1 << ref_size));
       exp_q.push_back('{la: rec_la + longint'(b / 2), part: ref_part, half: b[0], data: data,
-                        record: ref_record});
+                      record: ref_record});
     end
     if ((last && b < 3) || b == 4) ref_malformed++;
     if (last && ref_keep && b < 3) begin
       for (int p = b + 1; p < 4; p++) begin
         rec_la = (ref_base << 1) + 2 * longint'(ref_record % (1 << ref_size));
         exp_q.push_back('{la: rec_la + longint'(p / 2), part: ref_part, half: p[0], data: '0,
-                          record: ref_record});
+                        record: ref_record});
       end
     end
     ref_beats++;
@@ -380,13 +383,13 @@ module tb_stash;
   // Bus: test accesses, otherwise a read of STASH_PROD every cycle
   // ------------------------------------------------------------------
 
-  bit          req_pending = 0;
-  reg_acc_t    req_acc;
-  bit          req_done = 0;
-  logic [31:0] req_rdata;
-  bit          req_err;
-  bit          poll_on = 1;
-  bit          poll_cycle;
+  bit              req_pending = 0;
+  reg_acc_t        req_acc;
+  bit              req_done = 0;
+  logic     [31:0] req_rdata;
+  bit              req_err;
+  bit              poll_on = 1;
+  bit              poll_cycle;
 
   always @(negedge clk) begin
     acc_valid  <= 1'b0;
@@ -457,12 +460,12 @@ module tb_stash;
       rsp_valid[s] <= 1'b0;
       rsp[s]       <= '0;
       if (!hold_acks && ack_q[s].size() != 0 && ack_q[s][0].due <= now + 1) begin
-        rsp_valid[s]        <= 1'b1;
-        rsp[s].dst          <= SRC_STASH;
-        rsp[s].last         <= 1'b1;
-        rsp[s].rd_tag       <= ack_q[s][0].rd_tag;
-        rsp[s].wr_tag       <= ack_q[s][0].wr_tag;
-        rsp[s].resp         <= RESP_OKAY;
+        rsp_valid[s]  <= 1'b1;
+        rsp[s].dst    <= SRC_STASH;
+        rsp[s].last   <= 1'b1;
+        rsp[s].rd_tag <= ack_q[s][0].rd_tag;
+        rsp[s].wr_tag <= ack_q[s][0].wr_tag;
+        rsp[s].resp   <= RESP_OKAY;
       end
     end
   end
@@ -496,8 +499,8 @@ module tb_stash;
         if (poll_cycle) begin
           if (acc_err) fail("STASH_PROD read refused");
           if (int'(acc_rdata) > mod16(done_count) && done_count < PTR_MOD) begin
-            fail($sformatf("STASH_PROD %0d ahead of %0d acknowledged records", acc_rdata,
-                           done_count));
+            fail($sformatf("STASH_PROD %0d ahead of %0d acknowledged records", acc_rdata, done_count
+                 ));
           end
           if (int'(acc_rdata) < prod_floor(now)) begin
             fail($sformatf("STASH_PROD %0d behind %0d records due", acc_rdata, prod_floor(now)));
@@ -511,9 +514,15 @@ module tb_stash;
           prod_seen = int'(acc_rdata);
         end else begin
           if (refuse != -1 && acc_err != refuse[0]) begin
-            fail($sformatf("%s of %08h/%h at %03h: %s, expected %s",
-                           acc.write ? "write" : "read", acc.wdata, acc.strb, acc.addr,
-                           acc_err ? "refused" : "accepted", refuse ? "refused" : "accepted"));
+            fail($sformatf(
+                 "%s of %08h/%h at %03h: %s, expected %s",
+                 acc.write ? "write" : "read",
+                 acc.wdata,
+                 acc.strb,
+                 acc.addr,
+                 acc_err ? "refused" : "accepted",
+                 refuse ? "refused" : "accepted"
+                 ));
           end
           if (!acc.write && check_value && acc_rdata != value) begin
             fail($sformatf("read of %03h gave %08h, expected %08h", acc.addr, acc_rdata, value));
@@ -548,26 +557,40 @@ module tb_stash;
           fail($sformatf("unexpected flit to line %h", flit.hdr.la));
         end else begin
           exp_flit_t e;
+          ack_job_t  job;
           e = exp_q.pop_front();
           if (flit.hdr.kind != OP_STASH || flit.hdr.la != LA_W'(e.la) ||
               int'(flit.hdr.part) != e.part || flit.half != e.half || flit.last != e.half ||
               flit.data != e.data || flit.strb != '1 || !flit.hdr.full ||
-              int'(flit_slice) != slice_ref(e.la)) begin
-            fail($sformatf("flit %0d: line %h half %0d part %0d slice %0d, expected line %h half %0d part %0d slice %0d%s",
-                           flits_seen, flit.hdr.la, flit.half, flit.hdr.part, flit_slice, e.la,
-                           e.half, e.part, slice_ref(e.la), flit.data != e.data ? ", data differs" : ""));
+              int'(flit_slice) != slice_ref(
+                  e.la
+              )) begin
+            fail($sformatf(
+                 "flit %0d: line %h half %0d part %0d slice %0d, expected line %h half %0d part %0d slice %0d%s",
+                 flits_seen,
+                 flit.hdr.la,
+                 flit.half,
+                 flit.hdr.part,
+                 flit_slice,
+                 e.la,
+                 e.half,
+                 e.part,
+                 slice_ref(
+                     e.la
+                 ),
+                 flit.data != e.data ? ", data differs" : ""
+                 ));
           end
           if (!e.half) begin
             first_half = flit;
           end else begin
             if (flit.hdr != first_half.hdr) fail("second flit header differs from the first");
-            ack_q[slice_ref(e.la)].push_back('{
-                due: now + longint'($urandom_range(ack_max, ack_min)),
-                rd_tag: flit.hdr.rd_tag,
-                wr_tag: flit.hdr.wr_tag,
-                record: e.record,
-                line: int'(e.la & 1)
-            });
+            job.due    = now + longint'($urandom_range(ack_max, ack_min));
+            job.rd_tag = flit.hdr.rd_tag;
+            job.wr_tag = flit.hdr.wr_tag;
+            job.record = e.record;
+            job.line   = int'(e.la & 1);
+            ack_q[slice_ref(e.la)].push_back(job);
           end
         end
       end
@@ -581,7 +604,9 @@ module tb_stash;
           else ack_cycle1[j.record] = now;
         end
       end
-      while (done_count < ref_issued && record_acked(done_count)) begin
+      while (done_count < ref_issued && record_acked(
+          done_count
+      )) begin
         longint c;
         c = (ack_cycle0[done_count] > ack_cycle1[done_count]) ? ack_cycle0[done_count] :
             ack_cycle1[done_count];
@@ -597,15 +622,23 @@ module tb_stash;
         if (!ref_zero_wait || zero_running) fail("zeroing command not expected");
         if (cmd.op != MNT_ZERO || !cmd.by_range || int'(cmd.part) != ref_cmd_part ||
             longint'(cmd.start_la) != ref_cmd_start || longint'(cmd.end_la) != ref_cmd_end) begin
-          fail($sformatf("zeroing command op %0d range %0d part %0d [%h, %h), expected part %0d [%h, %h)",
-                         cmd.op, cmd.by_range, cmd.part, cmd.start_la, cmd.end_la, ref_cmd_part,
-                         ref_cmd_start, ref_cmd_end));
+          fail($sformatf(
+               "zeroing command op %0d range %0d part %0d [%h, %h), expected part %0d [%h, %h)",
+               cmd.op,
+               cmd.by_range,
+               cmd.part,
+               cmd.start_la,
+               cmd.end_la,
+               ref_cmd_part,
+               ref_cmd_start,
+               ref_cmd_end
+               ));
         end
         cmd_accept_cycle = now;
         zero_running = 1;
       end
       if (cmd_done) begin
-        zero_done_now = 1;
+        zero_done_now   = 1;
         zero_done_cycle = now;
       end
 
@@ -649,12 +682,12 @@ module tb_stash;
       tdata  = {8{$urandom()}};
       tlast  = (b == beats - 1);
       // The monitor counts the handshake, so driver and reference agree on it
-      taken = beats_taken;
+      taken  = beats_taken;
       wait (beats_taken != taken || !rst_n || stream_stop);
       @(negedge clk);
       if (epoch != stream_epoch) return;
       tvalid = 1'b0;
-      tlast  = 1'b0;
+      tlast = 1'b0;
       gap = ($urandom_range(99) < gap_pct) ? $urandom_range(3, 1) : 0;
     end
     packets_sent++;
@@ -729,8 +762,12 @@ module tb_stash;
       n++;
     end
     if (exp_q.size() != 0 || prod_seen != ref_issued) begin
-      fail($sformatf("ring did not drain: %0d flits left, PROD %0d of %0d records",
-                     exp_q.size(), prod_seen, ref_issued));
+      fail($sformatf(
+           "ring did not drain: %0d flits left, PROD %0d of %0d records",
+           exp_q.size(),
+           prod_seen,
+           ref_issued
+           ));
     end
     cycles(2);
   endtask
@@ -751,7 +788,8 @@ module tb_stash;
     if (int'(value) != ref_malformed) begin
       fail($sformatf("STASH_MALFORMED %0d, expected %0d", value, ref_malformed));
     end
-    if (drop_pulses != ref_drop) fail($sformatf("%0d drop pulses for %0d drops", drop_pulses, ref_drop));
+    if (drop_pulses != ref_drop)
+      fail($sformatf("%0d drop pulses for %0d drops", drop_pulses, ref_drop));
     if (malformed_pulses != ref_malformed) begin
       fail($sformatf("%0d malformed pulses for %0d packets", malformed_pulses, ref_malformed));
     end
@@ -764,8 +802,8 @@ module tb_stash;
     configure(base_addr, size, part);
     enable(part);
     wait_ready();
-    $display("[%0d] ring of %0d records at %h ready in partition %0d", now, 1 << size,
-             base_addr, part);
+    $display("[%0d] ring of %0d records at %h ready in partition %0d", now, 1 << size, base_addr,
+             part);
   endtask
 
   // ------------------------------------------------------------------
@@ -792,7 +830,8 @@ module tb_stash;
     foreach (lengths[i]) send_packet(lengths[i], $urandom_range(2));
     wait_drain();
     check_counters();
-    if (ref_malformed != 18) fail($sformatf("%0d malformed packets counted by the reference", ref_malformed));
+    if (ref_malformed != 18)
+      fail($sformatf("%0d malformed packets counted by the reference", ref_malformed));
   endtask
 
   // A small ring fills, drops, and takes records again once consumed
@@ -802,13 +841,13 @@ module tb_stash;
     start_up(64'h80_0000_0000 - 64'd512, 2, 5);
     send_packets(10, 0);
     wait_drain();
-    if (ref_drop != 6 || prod_seen != 4) fail($sformatf("%0d drops and PROD %0d, expected 6 and 4",
-                                                          ref_drop, prod_seen));
+    if (ref_drop != 6 || prod_seen != 4)
+      fail($sformatf("%0d drops and PROD %0d, expected 6 and 4", ref_drop, prod_seen));
     consume_all();
     send_packets(6, 0);
     wait_drain();
-    if (ref_drop != 8 || prod_seen != 8) fail($sformatf("%0d drops and PROD %0d, expected 8 and 8",
-                                                          ref_drop, prod_seen));
+    if (ref_drop != 8 || prod_seen != 8)
+      fail($sformatf("%0d drops and PROD %0d, expected 8 and 8", ref_drop, prod_seen));
     // Free two entries only; two records fit, then drops again
     reg_write_ok(A_CONS, 32'd6);
     send_packets(4, 0);
@@ -834,8 +873,8 @@ module tb_stash;
     // The ring holds 8: eight more records are taken, then two drop
     send_packets(10, 0);
     wait_drain();
-    if (prod_seen != 14 || ref_drop != 2) fail($sformatf("PROD %0d and %0d drops, expected 14 and 2",
-                                                          prod_seen, ref_drop));
+    if (prod_seen != 14 || ref_drop != 2)
+      fail($sformatf("PROD %0d and %0d drops, expected 14 and 2", prod_seen, ref_drop));
     // Strobes: only the low byte of CONS changes
     reg_access_strobed(A_CONS, 32'h0000_FF0E, 4'b0001);
     if (ref_cons != 14) fail("strobed CONS write");
@@ -1061,7 +1100,9 @@ module tb_stash;
         send_packets($urandom_range(60, 5), 15);
         begin
           // Consumer frees records now and then
-          repeat ($urandom_range(8, 1)) begin
+          repeat ($urandom_range(
+              8, 1
+          )) begin
             cycles($urandom_range(60, 5));
             reg_read(A_PROD, value);
             reg_write_ok(A_CONS, 32'(ref_cons + $urandom_range(mod16(longint'(value) - ref_cons))));
@@ -1078,7 +1119,7 @@ module tb_stash;
           reg_write_ok(A_BASE_LO, $urandom() & 32'hFFFF_FF80);
           reg_write_ok(A_BASE_HI, 32'($urandom_range(255)));
         end
-        way_mask[round % 8] = 16'h8000;
+        way_mask[round%8] = 16'h8000;
         reg_write_ok(A_CTRL, 32'((round % 8) << 4) | 32'h1);
         wait_ready();
       end
@@ -1156,8 +1197,9 @@ module tb_stash;
       "held_acks": test_held_acks();
       default: fail($sformatf("no test named %s", test_name));
     endcase
-    $display("[%0d] %0d flits, %0d records through STASH_PROD, %0d drops, %0d malformed, PROD lag at most %0d cycles",
-             now, flits_seen, records_done_total, ref_drop, ref_malformed, max_prod_lag);
+    $display(
+        "[%0d] %0d flits, %0d records through STASH_PROD, %0d drops, %0d malformed, PROD lag at most %0d cycles",
+        now, flits_seen, records_done_total, ref_drop, ref_malformed, max_prod_lag);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
     $finish;
