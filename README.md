@@ -5,8 +5,9 @@ network telemetry processor, written in SystemVerilog for ASAP7 at 400 MHz.
 The specification covers in-cache sketch counters, AXI5 atomic add and max,
 eight way partitions and a header stash. This build has the main path: the
 four slices, both AXI5 ports, the memory port, partitions and the registers
-that go with them. The atomic unit, coalescing buffer, sketch and stash
-engines and maintenance are not built yet (see Known issues).
+that go with them. The stash engine is built but not yet connected at the
+top level. The atomic unit, coalescing buffer, sketch engine and maintenance
+are not built yet (see Known issues).
 
 ```
  s0_axi ─► ingress 0 ─ tracker 0 ─┐              ┌─ slice 0 ─┐
@@ -19,7 +20,8 @@ engines and maintenance are not built yet (see Known issues).
         MSHRs, write-back buffer; (coalescing buffer, atomic unit)
 ```
 
-Units in parentheses are specified but not built.
+Units in parentheses are specified but not built, except the stash engine,
+which is built and tested on its own but not yet connected.
 
 ## Features in this build
 
@@ -31,7 +33,7 @@ Units in parentheses are specified but not built.
 | Misses | 16 MSHRs a slice with merging and in-order replay, allocation without a memory read for full-line writes, 8-entry write-back buffer a slice with same-line ordering |
 | Errors | A failed fill answers SLVERR to every waiting access and leaves the line invalid; a failed write-back is counted and raises the interrupt |
 | Memory port | One AXI4 manager, 256-bit data, whole-line transfers, responses in any order |
-| Registers | APB4 with ID, status, interrupt, partition masks and modes and event counters; C header in `sw/frb_regs.h` |
+| Registers | APB4 with ID, status, interrupt, partition masks and modes and event counters; the sketch, stash and maintenance windows are passed to their engines; C header in `sw/frb_regs.h` |
 
 The specification is `doc/interface.rst`, the microarchitecture
 `doc/architecture.rst`, the protocol models `doc/protocol_models.rst` and the
