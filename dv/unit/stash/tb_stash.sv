@@ -144,7 +144,6 @@ module tb_stash;
   int done_count;  // records whose lines were all acknowledged, in order
   int prod_seen;
   int max_prod_lag;
-  int ref_epoch;
 
   // Observed and checked
   int errors = 0;
@@ -159,7 +158,6 @@ module tb_stash;
   longint last_beat_cycle;
   int zero_cmds = 0;
   longint zero_done_cycle;
-  logic [DATA_W-1:0] beat_store[$];
 
   task automatic fail(input string msg);
     errors++;
@@ -231,7 +229,6 @@ module tb_stash;
     floor_ptr = 0;
     drop_pulses = 0;
     malformed_pulses = 0;
-    ref_epoch++;
   endfunction
 
   function automatic void new_epoch();
@@ -388,7 +385,6 @@ module tb_stash;
   bit              req_done = 0;
   logic     [31:0] req_rdata;
   bit              req_err;
-  bit              poll_on = 1;
   bit              poll_cycle;
 
   always @(negedge clk) begin
@@ -397,7 +393,7 @@ module tb_stash;
     if (rst_n && req_pending && !req_done) begin
       acc_valid <= 1'b1;
       acc       <= req_acc;
-    end else if (rst_n && poll_on) begin
+    end else if (rst_n) begin
       acc_valid  <= 1'b1;
       acc        <= '{write: 1'b0, addr: A_PROD, wdata: '0, strb: '0};
       poll_cycle <= 1'b1;
@@ -1179,7 +1175,6 @@ module tb_stash;
     if (!$value$plusargs("cmd_stall=%d", cmd_stall_pct)) cmd_stall_pct = 30;
     if (!$value$plusargs("zero_delay=%d", zero_delay)) zero_delay = 40;
     max_prod_lag = 0;
-    ref_epoch = 0;
     reset_ref();
     $display("tb_stash: test %s", test_name);
     case (test_name)
