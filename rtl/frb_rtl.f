@@ -20,6 +20,7 @@ rtl/frb_sketch_hash.sv
 rtl/frb_sketch_slots.sv
 rtl/frb_sketch.sv
 rtl/frb_slice.sv
+rtl/frb_stash.sv
 rtl/frb_tag_pipe.sv
 rtl/frb_victim_sel.sv
 rtl/frb_wbb.sv

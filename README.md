@@ -20,7 +20,8 @@ do not yet send atomics to the slices (see Known issues).
         MSHRs, write-back buffer, coalescing buffer, atomic unit
 ```
 
-Units in parentheses are specified but not built.
+Units in parentheses are specified but not built, except the stash engine,
+which is built and tested on its own but not yet connected.
 
 ## Features in this build
 
@@ -32,7 +33,7 @@ Units in parentheses are specified but not built.
 | Misses | 16 MSHRs a slice with merging and in-order replay, allocation without a memory read for full-line writes, 8-entry write-back buffer a slice with same-line ordering |
 | Errors | A failed fill answers SLVERR to every waiting access and leaves the line invalid; a failed write-back is counted and raises the interrupt |
 | Memory port | One AXI4 manager, 256-bit data, whole-line transfers, responses in any order |
-| Registers | APB4 with ID, status, interrupt, partition masks and modes and event counters; C header in `sw/frb_regs.h` |
+| Registers | APB4 with ID, status, interrupt, partition masks and modes and event counters; the sketch, stash and maintenance windows are passed to their engines; C header in `sw/frb_regs.h` |
 
 The specification is `doc/interface.rst`, the microarchitecture
 `doc/architecture.rst`, the protocol models `doc/protocol_models.rst` and the
@@ -78,7 +79,7 @@ are not written yet.
 | Message protocol model | no error | 7,814,388 states, no error | `make model` |
 | Pipeline protocol model | no error | 2,602,653 states, no error | `make model` |
 
-The flop counts leave out the units not built yet. The throughput targets for
+The flop counts leave out the units not built yet and the stash engine, which the top level does not instantiate yet. The throughput targets for
 sketch updates (0.45 and 0.8 row updates a cycle per slice) and the stash
 stream are not measured, because those engines are not built.
 
@@ -89,6 +90,8 @@ stream are not measured, because those engines are not built.
 - The maintenance controller (`rtl/frb_maint.sv`, with its walkers) is built and tested on its own (`dv/unit/maint`), but `frb_top` does not instantiate it yet, so the maintenance registers still answer as unmapped addresses and `make lint` checks it as a separate top.
 - No write-back entry is reserved for a maintenance op at issue, unlike the first plan. The slice cancels a CLEAN or CLEAN_INVALIDATE that finds no free entry and blocks the maintenance source, so the retire of a dirty bank takes more issue slots from sketch updates (*Fribourg-LLC design review*, row R4).
 - An engine's maintenance command is accepted only when it starts, so the engine holds valid and the command while it is queued. SLVERR acknowledgements of an engine's command are not reported, because the engines have no error input.
+- The op pool grants a source one cycle after the source first offers a flit to that slice. The stash engine moves to another slice with every line, so from the grant logic it is expected to lose a cycle per line and reach about two beats in three cycles at the top level, although it takes one beat a cycle against the prompt stand-in of `stash_rate`. This is not measured, because the engine is not connected yet.
+- A stash ring that ends exactly at 2^40 is zeroed up to its last line only, because the maintenance command's end line has 34 bits. That line is allocated by its first STASH, which costs one tag write.
 - The sketch and stash throughput targets and their combined target are not measured, because those engines are not built.
 - `top_fill_bandwidth` fails: fills reach 12.4 GB/s against the required 16 GB/s, because the 256-bit memory read channel caps fills at 12.8 GB/s at 400 MHz.
 - Place and route, the equivalence check of the routed netlist, gate-level simulation and formal proofs have not been run, and their make targets do not exist yet.
