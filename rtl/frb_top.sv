@@ -244,6 +244,37 @@ module frb_top
   logic       [NUM_SLICES-1:0][ NUM_WBB-1:0] slc_mnt_wbb_busy;
   logic                                      top_init_done_q;
 
+  // Engines, maintenance and register windows
+  logic       [NUM_MNT_ORG-1:0]              org_mnt_cmd_valid;
+  logic       [NUM_MNT_ORG-1:0]              mnt_org_cmd_ready;
+  maint_cmd_t [NUM_MNT_ORG-1:0]              org_mnt_cmd;
+  logic       [NUM_MNT_ORG-1:0]              mnt_org_cmd_done;
+  logic                                      regs_skt_acc_valid;
+  reg_acc_t                                  regs_skt_acc;
+  logic                                      skt_regs_acc_ready;
+  logic       [ APB_DATA_W-1:0]              skt_regs_acc_rdata;
+  logic                                      skt_regs_acc_err;
+  logic                                      regs_stash_acc_valid;
+  reg_acc_t                                  regs_stash_acc;
+  logic                                      stash_regs_acc_ready;
+  logic       [ APB_DATA_W-1:0]              stash_regs_acc_rdata;
+  logic                                      stash_regs_acc_err;
+  logic                                      regs_mnt_acc_valid;
+  reg_acc_t                                  regs_mnt_acc;
+  logic                                      mnt_regs_acc_ready;
+  logic       [ APB_DATA_W-1:0]              mnt_regs_acc_rdata;
+  logic                                      mnt_regs_acc_err;
+  logic                                      stash_regs_ring_en;
+  logic       [     PART_W-1:0]              stash_regs_ring_part;
+  logic                                      stash_regs_ready;
+  logic                                      mnt_regs_busy;
+  logic                                      skt_regs_digest_drop;
+  logic                                      skt_regs_slot_idle;
+  logic                                      skt_regs_slot_ready;
+  logic                                      stash_regs_drop;
+  logic                                      stash_regs_malformed;
+  logic                                      mnt_regs_done;
+
   // Pack port 0
   assign axi_ing_aw_valid[0] = s0_axi_awvalid;
   assign axi_ing_aw[0].id    = s0_axi_awid;
@@ -403,17 +434,92 @@ module frb_top
     );
   end
 
-  // Tie off the sketch, stash and maintenance sources
-  assign stash_xbar_req_valid = 1'b0;
-  assign stash_xbar_req_slice = '0;
-  assign stash_xbar_req_flit  = '0;
-  assign skt_xbar_req_valid   = '0;
-  assign skt_xbar_req_flit    = '0;
-  assign mnt_xbar_req_valid   = '0;
-  assign mnt_xbar_req_flit    = '0;
+  // Sketch engine
+  frb_sketch u_sketch (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .top_skt_en          (top_init_done_q),
+      .dig_tvalid          (dig_tvalid),
+      .dig_tready          (dig_tready),
+      .dig_tdata           (dig_tdata),
+      .skt_slc_req_valid   (skt_xbar_req_valid),
+      .slc_skt_req_ready   (xbar_skt_req_ready),
+      .skt_slc_req_flit    (skt_xbar_req_flit),
+      .slc_skt_rsp_valid   (xbar_skt_rsp_valid),
+      .slc_skt_rsp         (xbar_skt_rsp),
+      .skt_mnt_cmd_valid   (org_mnt_cmd_valid[ORG_SLOT1:ORG_SLOT0]),
+      .mnt_skt_cmd_ready   (mnt_org_cmd_ready[ORG_SLOT1:ORG_SLOT0]),
+      .skt_mnt_cmd         (org_mnt_cmd[ORG_SLOT1:ORG_SLOT0]),
+      .mnt_skt_cmd_done    (mnt_org_cmd_done[ORG_SLOT1:ORG_SLOT0]),
+      .regs_skt_acc_valid  (regs_skt_acc_valid),
+      .regs_skt_acc        (regs_skt_acc),
+      .skt_regs_acc_ready  (skt_regs_acc_ready),
+      .skt_regs_acc_rdata  (skt_regs_acc_rdata),
+      .skt_regs_acc_err    (skt_regs_acc_err),
+      .regs_skt_way_mask   (regs_slc_way_mask),
+      .regs_skt_part_mode  (regs_slc_part_mode),
+      .skt_regs_digest_drop(skt_regs_digest_drop),
+      .skt_regs_slot_idle  (skt_regs_slot_idle),
+      .skt_regs_slot_ready (skt_regs_slot_ready)
+  );
 
-  assign dig_tready   = 1'b0;
-  assign stash_tready = 1'b0;
+  // Stash engine
+  frb_stash u_stash (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .top_stash_en        (top_init_done_q),
+      .stash_tvalid        (stash_tvalid),
+      .stash_tready        (stash_tready),
+      .stash_tdata         (stash_tdata),
+      .stash_tlast         (stash_tlast),
+      .stash_xbar_req_valid(stash_xbar_req_valid),
+      .xbar_stash_req_ready(xbar_stash_req_ready),
+      .stash_xbar_req_slice(stash_xbar_req_slice),
+      .stash_xbar_req_flit (stash_xbar_req_flit),
+      .slc_stash_rsp_valid (xbar_stash_rsp_valid),
+      .slc_stash_rsp       (xbar_stash_rsp),
+      .stash_mnt_cmd_valid (org_mnt_cmd_valid[ORG_STASH]),
+      .mnt_stash_cmd_ready (mnt_org_cmd_ready[ORG_STASH]),
+      .stash_mnt_cmd       (org_mnt_cmd[ORG_STASH]),
+      .mnt_stash_cmd_done  (mnt_org_cmd_done[ORG_STASH]),
+      .regs_stash_acc_valid(regs_stash_acc_valid),
+      .regs_stash_acc      (regs_stash_acc),
+      .stash_regs_acc_ready(stash_regs_acc_ready),
+      .stash_regs_acc_rdata(stash_regs_acc_rdata),
+      .stash_regs_acc_err  (stash_regs_acc_err),
+      .regs_stash_way_mask (regs_slc_way_mask),
+      .stash_regs_ring_en  (stash_regs_ring_en),
+      .stash_regs_ring_part(stash_regs_ring_part),
+      .stash_regs_ready    (stash_regs_ready),
+      .stash_regs_drop     (stash_regs_drop),
+      .stash_regs_malformed(stash_regs_malformed)
+  );
+
+  // Maintenance controller and walkers
+  frb_maint #(
+      .SETS(SETS)
+  ) u_maint (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .top_mnt_en        (top_init_done_q),
+      .org_mnt_cmd_valid (org_mnt_cmd_valid),
+      .mnt_org_cmd_ready (mnt_org_cmd_ready),
+      .org_mnt_cmd       (org_mnt_cmd),
+      .mnt_org_cmd_done  (mnt_org_cmd_done),
+      .mnt_slc_req_valid (mnt_xbar_req_valid),
+      .slc_mnt_req_ready (xbar_mnt_req_ready),
+      .mnt_slc_req_flit  (mnt_xbar_req_flit),
+      .slc_mnt_rsp_valid (xbar_mnt_rsp_valid),
+      .slc_mnt_rsp       (xbar_mnt_rsp),
+      .slc_mnt_wbb_busy  (slc_mnt_wbb_busy),
+      .regs_mnt_acc_valid(regs_mnt_acc_valid),
+      .regs_mnt_acc      (regs_mnt_acc),
+      .mnt_regs_acc_ready(mnt_regs_acc_ready),
+      .mnt_regs_acc_rdata(mnt_regs_acc_rdata),
+      .mnt_regs_acc_err  (mnt_regs_acc_err),
+      .mnt_regs_busy     (mnt_regs_busy),
+      .mnt_regs_done     (mnt_regs_done)
+  );
 
   // Crossbar
   frb_xbar u_xbar (
@@ -550,43 +656,48 @@ module frb_top
 
   // Registers
   frb_regs u_regs (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .apb_psel          (apb_psel),
-      .apb_penable       (apb_penable),
-      .apb_pwrite        (apb_pwrite),
-      .apb_paddr         (apb_paddr),
-      .apb_pwdata        (apb_pwdata),
-      .apb_pstrb         (apb_pstrb),
-      .apb_pprot         (apb_pprot),
-      .apb_pready        (apb_pready),
-      .apb_prdata        (apb_prdata),
-      .apb_pslverr       (apb_pslverr),
-      .regs_slc_way_mask (regs_slc_way_mask),
-      .regs_slc_part_mode(regs_slc_part_mode),
-      .top_regs_init_done(top_init_done_q),
-      .slc_regs_evt      (slc_regs_evt),
-      .irq               (irq)
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .apb_psel            (apb_psel),
+      .apb_penable         (apb_penable),
+      .apb_pwrite          (apb_pwrite),
+      .apb_paddr           (apb_paddr),
+      .apb_pwdata          (apb_pwdata),
+      .apb_pstrb           (apb_pstrb),
+      .apb_pprot           (apb_pprot),
+      .apb_pready          (apb_pready),
+      .apb_prdata          (apb_prdata),
+      .apb_pslverr         (apb_pslverr),
+      .regs_slc_way_mask   (regs_slc_way_mask),
+      .regs_slc_part_mode  (regs_slc_part_mode),
+      .top_regs_init_done  (top_init_done_q),
+      .slc_regs_evt        (slc_regs_evt),
+      .regs_skt_acc_valid  (regs_skt_acc_valid),
+      .regs_skt_acc        (regs_skt_acc),
+      .skt_regs_acc_ready  (skt_regs_acc_ready),
+      .skt_regs_acc_rdata  (skt_regs_acc_rdata),
+      .skt_regs_acc_err    (skt_regs_acc_err),
+      .regs_stash_acc_valid(regs_stash_acc_valid),
+      .regs_stash_acc      (regs_stash_acc),
+      .stash_regs_acc_ready(stash_regs_acc_ready),
+      .stash_regs_acc_rdata(stash_regs_acc_rdata),
+      .stash_regs_acc_err  (stash_regs_acc_err),
+      .regs_mnt_acc_valid  (regs_mnt_acc_valid),
+      .regs_mnt_acc        (regs_mnt_acc),
+      .mnt_regs_acc_ready  (mnt_regs_acc_ready),
+      .mnt_regs_acc_rdata  (mnt_regs_acc_rdata),
+      .mnt_regs_acc_err    (mnt_regs_acc_err),
+      .stash_regs_ring_en  (stash_regs_ring_en),
+      .stash_regs_ring_part(stash_regs_ring_part),
+      .stash_regs_ready    (stash_regs_ready),
+      .mnt_regs_busy       (mnt_regs_busy),
+      .skt_regs_digest_drop(skt_regs_digest_drop),
+      .skt_regs_slot_idle  (skt_regs_slot_idle),
+      .skt_regs_slot_ready (skt_regs_slot_ready),
+      .stash_regs_drop     (stash_regs_drop),
+      .stash_regs_malformed(stash_regs_malformed),
+      .mnt_regs_done       (mnt_regs_done),
+      .irq                 (irq)
   );
-
-  // Inputs and outputs with no unit behind them yet
-  logic unused_idle_ports;
-  assign unused_idle_ports = ^{
-    dig_tvalid,
-    dig_tdata,
-    stash_tvalid,
-    stash_tdata,
-    stash_tlast,
-    xbar_stash_req_ready,
-    xbar_skt_req_ready,
-    xbar_mnt_req_ready,
-    xbar_skt_rsp_valid,
-    xbar_skt_rsp,
-    xbar_stash_rsp_valid,
-    xbar_stash_rsp,
-    xbar_mnt_rsp_valid,
-    xbar_mnt_rsp,
-    slc_mnt_wbb_busy
-  };
 
 endmodule
