@@ -10,8 +10,6 @@ RTL_F := rtl/frb_rtl.f
 SIM_F := rtl/frb_sim.f
 LAYOUT_SETS := 64
 TEST_LISTS := $(wildcard dv/*/tests.txt dv/unit/*/tests.txt)
-# Units that the top level does not instantiate yet, linted on their own
-LINT_UNITS :=
 
 .DEFAULT_GOAL := all
 
@@ -44,10 +42,6 @@ lint: lint-lists
 	slang --quiet -Wextra -Wundriven-port -Werror --top frb_top -f $(SIM_F)
 	@echo "lint: slang, $(LAYOUT_SETS) sets"
 	slang --quiet -Wextra -Wundriven-port -Werror --top frb_top -G SETS=$(LAYOUT_SETS) -f $(SIM_F)
-# Units that the top level does not instantiate yet, linted on their own
-LINT_UNITS :=
-	  slang --quiet -Wextra -Wundriven-port -Werror --top $$unit -f $(SIM_F) || exit 1; \
-	done
 	@echo "lint passed"
 
 test:
