@@ -102,6 +102,7 @@ typedef struct {
   int stream;
   uint64_t seq;
   int uncertain;
+  int wild;
 } record_t;
 
 typedef struct {
@@ -139,11 +140,41 @@ typedef struct {
   int refused;
   int amo_known;
   int amo_ambiguous;
+  int amo_recorded;
   int needs_r;
   int got_r;
   int got_b;
   uint8_t amo_old[8];
+  int counter;
+  int counter_entry;
 } txn_t;
+
+/* One atomic on a counter, for the order-free check at the end */
+typedef struct {
+  int port;
+  int is_load;
+  int64_t t_req;
+  int64_t t_b;
+  int64_t t_r;
+  int resp_b;
+  int resp_r;
+  int has_old;
+  uint64_t operand;
+  uint64_t old;
+} counter_op_t;
+
+typedef struct {
+  uint64_t addr;
+  int size;
+  int op;
+  int lane_w;
+  int add_mode;
+  uint64_t init;
+  int spoiled;
+  counter_op_t *ops;
+  int count;
+  int capacity;
+} counter_t;
 
 static struct {
   int seed;
@@ -161,8 +192,16 @@ static struct {
   uint64_t *touched;
   int num_touched;
   uint64_t bytes_checked;
+  uint64_t bytes_free;
   uint64_t candidates_seen;
   int candidates_max;
+  int amo_strict;
+  int part_unsettled[NUM_PARTS];
+  uint64_t amo_old_checks;
+  uint64_t amo_unpredicted;
+  uint64_t counter_checks;
+  counter_t *counters;
+  int num_counters;
 } model;
 
 /* ------------------------------------------------------------------ */
@@ -450,14 +489,16 @@ uint64_t frb_model_amo_alu(uint64_t old, uint64_t operand, int bytes, int op,
     int64_t sb = (int64_t)(b << (64 - width)) >> (64 - width);
     uint64_t value;
     if (op == FRB_AMO_ADD) {
+      int64_t top = (int64_t)(lane_mask >> 1);
       if (add_mode == FRB_ADD_USAT) {
+        /* Saturation is sticky: a lane at its maximum keeps it */
         value = a + b;
-        if (value > lane_mask) value = lane_mask;
+        if (a == lane_mask || value > lane_mask) value = lane_mask;
       } else if (add_mode == FRB_ADD_SSAT) {
         int64_t sum = sa + sb;
-        int64_t top = (int64_t)(lane_mask >> 1);
         if (sum > top) sum = top;
         if (sum < -top - 1) sum = -top - 1;
+        if (sa == top || sa == -top - 1) sum = sa;
         value = (uint64_t)sum & lane_mask;
       } else {
         value = (a + b) & lane_mask;
@@ -506,6 +547,7 @@ static int byte_candidates(ref_line_t *line, int offset, int64_t start,
     int seen = 0;
     if (!((record->mask >> offset) & 1)) continue;
     if (record->issue > t || record->kill[offset] < start) continue;
+    if (record->wild) return -1;
     for (j = 0; j < count; j++) {
       if (values[j] == record->data[offset]) seen = 1;
     }
@@ -513,6 +555,378 @@ static int byte_candidates(ref_line_t *line, int offset, int64_t start,
   }
   return count;
 }
+
+/* ------------------------------------------------------------------ */
+/* Counters                                                            */
+/* ------------------------------------------------------------------ */
+
+static int amo_overlaps(const txn_t *a, uint64_t la, uint64_t mask);
+
+static void counters_clear(void) {
+  int i;
+  for (i = 0; i < model.num_counters; i++) free(model.counters[i].ops);
+  free(model.counters);
+  model.counters = NULL;
+  model.num_counters = 0;
+}
+
+static uint64_t counter_mask(const counter_t *c) {
+  int bytes = 1 << c->size;
+  return (bytes >= 64 ? ~0ULL : ((1ULL << bytes) - 1)) << (c->addr % LINE_BYTES);
+}
+
+static void counter_spoil(counter_t *c, const char *why) {
+  if (!c->spoiled) {
+    printf("frb_model: counter at %010" PRIx64 " %s\n", c->addr, why);
+    fflush(stdout);
+  }
+  c->spoiled = 1;
+}
+
+/* Start a counter on bytes that hold a known value. Every later atomic on
+   exactly these bytes is logged, and anything else that writes them spoils
+   the counter. */
+int frb_model_counter_open(long long addr, int size, int part, long long t) {
+  ref_line_t *line = ref_line((uint64_t)addr >> 6);
+  int offset = (int)((uint64_t)addr % LINE_BYTES);
+  uint64_t init = 0;
+  counter_t *c;
+  int b;
+  if (size < 0 || size > 3 || offset % (1 << size)) {
+    printf("ERROR: frb_model: counter at %010llx size %d is not aligned\n", addr, size);
+    fflush(stdout);
+    return -1;
+  }
+  for (b = 0; b < (1 << size); b++) {
+    uint8_t values[8];
+    int count = byte_candidates(line, offset + b, t + 1, t, values, 8);
+    if (count != 1) {
+      printf("ERROR: frb_model: counter at %010llx has no settled value\n", addr);
+      fflush(stdout);
+      return -1;
+    }
+    init |= (uint64_t)values[0] << (8 * b);
+  }
+  model.counters = (counter_t *)realloc(
+      model.counters, (size_t)(model.num_counters + 1) * sizeof(counter_t));
+  c = &model.counters[model.num_counters];
+  memset(c, 0, sizeof(*c));
+  c->addr = (uint64_t)addr;
+  c->size = size;
+  c->op = -1;
+  c->lane_w = model.part_lane[part & (NUM_PARTS - 1)];
+  c->add_mode = model.part_mode[part & (NUM_PARTS - 1)];
+  c->init = init;
+  return model.num_counters++;
+}
+
+long long frb_model_counter_init(int id) {
+  if (id < 0 || id >= model.num_counters) return 0;
+  return (long long)model.counters[id].init;
+}
+
+static void counter_log_issue(txn_t *txn, long long t) {
+  int i;
+  int v;
+  for (i = 0; i < model.num_counters; i++) {
+    counter_t *c = &model.counters[i];
+    uint64_t la = c->addr >> 6;
+    uint64_t mask = counter_mask(c);
+    if (txn->atop != 0) {
+      counter_op_t *entry;
+      int lane = (int)(txn->addr % BUS_BYTES);
+      int b;
+      if (amo_refused(txn)) continue;
+      if (txn->addr != c->addr || txn->size != c->size) {
+        if (amo_overlaps(txn, la, mask))
+          counter_spoil(c, "was hit by an atomic of another shape");
+        continue;
+      }
+      if (c->op < 0) c->op = txn->atop & 7;
+      if (c->op != (txn->atop & 7))
+        counter_spoil(c, "was used with two operations");
+      if (model.part_lane[txn->part] != c->lane_w ||
+          model.part_mode[txn->part] != c->add_mode)
+        counter_spoil(c, "was used in two lane modes");
+      if (c->count == c->capacity) {
+        c->capacity = c->capacity ? 2 * c->capacity : 64;
+        c->ops = (counter_op_t *)realloc(c->ops, (size_t)c->capacity * sizeof(counter_op_t));
+      }
+      entry = &c->ops[c->count];
+      memset(entry, 0, sizeof(*entry));
+      entry->port = txn->port;
+      entry->is_load = txn->needs_r;
+      entry->t_req = t;
+      entry->t_b = T_NEVER;
+      entry->t_r = T_NEVER;
+      entry->resp_b = -1;
+      entry->resp_r = -1;
+      for (b = 0; b < (1 << c->size); b++)
+        entry->operand |= (uint64_t)txn->wdata[lane + b] << (8 * b);
+      txn->counter = i + 1;
+      txn->counter_entry = c->count++;
+    } else if (!txn->refused) {
+      for (v = 0; v < txn->num_visits; v++) {
+        if (txn->visits[v].la == la && (txn->visits[v].mask & mask))
+          counter_spoil(c, "was written by a normal write");
+      }
+    }
+  }
+}
+
+static void counter_log_b(const txn_t *txn, int resp, long long t) {
+  counter_op_t *entry;
+  if (!txn->counter) return;
+  entry = &model.counters[txn->counter - 1].ops[txn->counter_entry];
+  entry->resp_b = resp;
+  entry->t_b = t;
+}
+
+static void counter_log_r(const txn_t *txn, const svBitVecVal *data, int resp,
+                          long long t) {
+  counter_op_t *entry;
+  counter_t *c;
+  int lane = (int)(txn->addr % BUS_BYTES);
+  int b;
+  if (!txn->counter) return;
+  c = &model.counters[txn->counter - 1];
+  entry = &c->ops[txn->counter_entry];
+  entry->resp_r = resp;
+  entry->t_r = t;
+  if (resp != FRB_RESP_OKAY) return;
+  entry->has_old = 1;
+  entry->old = 0;
+  for (b = 0; b < (1 << c->size); b++) {
+    int at = lane + b;
+    entry->old |= (uint64_t)(uint8_t)(data[at / 4] >> (8 * (at % 4))) << (8 * b);
+  }
+}
+
+static int64_t lane_signed(uint64_t value, int width) {
+  return (int64_t)(value << (64 - width)) >> (64 - width);
+}
+
+/* Y must take effect before X: same port and earlier AW, or a response of
+   Y came before the AW of X */
+static int op_must_precede(const counter_op_t *y, const counter_op_t *x) {
+  int64_t y_seen = y->t_b < y->t_r ? y->t_b : y->t_r;
+  if (y->port == x->port && y->t_req < x->t_req) return 1;
+  return y_seen < x->t_req;
+}
+
+static int op_may_precede(const counter_op_t *y, const counter_op_t *x) {
+  int64_t x_seen = x->t_b < x->t_r ? x->t_b : x->t_r;
+  if (y->port == x->port && y->t_req > x->t_req) return 0;
+  return !(y->t_req > x_seen);
+}
+
+/* Range of lane values that a monotone counter may have shown to load x */
+static void counter_old_range(const counter_t *c, int x, int shift, int width,
+                              int64_t *low, int64_t *high, int is_signed) {
+  uint64_t lane_mask = (1ULL << width) - 1;
+  int64_t top = is_signed ? (int64_t)(lane_mask >> 1) : (int64_t)lane_mask;
+  int64_t bottom = is_signed ? -top - 1 : 0;
+  uint64_t raw = (c->init >> shift) & lane_mask;
+  int64_t o = is_signed ? lane_signed(raw, width) : (int64_t)raw;
+  int64_t must = o;
+  int64_t may = o;
+  int y;
+  for (y = 0; y < c->count; y++) {
+    const counter_op_t *op = &c->ops[y];
+    uint64_t a_raw = (op->operand >> shift) & lane_mask;
+    int64_t a = is_signed ? lane_signed(a_raw, width) : (int64_t)a_raw;
+    if (y == x || op->resp_b != FRB_RESP_OKAY) continue;
+    if (c->op == FRB_AMO_ADD) {
+      if (op_must_precede(op, &c->ops[x])) must += a;
+      if (op_may_precede(op, &c->ops[x])) may += a;
+    } else {
+      if (op_must_precede(op, &c->ops[x]) && a > must) must = a;
+      if (op_may_precede(op, &c->ops[x]) && a > may) may = a;
+    }
+  }
+  if (c->op == FRB_AMO_ADD && c->add_mode != FRB_ADD_WRAP &&
+      (o == top || (is_signed && o == bottom))) {
+    must = o;
+    may = o;
+  }
+  if (must > top) must = top;
+  if (may > top) may = top;
+  if (must < bottom) must = bottom;
+  if (may < bottom) may = bottom;
+  *low = must < may ? must : may;
+  *high = must < may ? may : must;
+}
+
+/* Check a counter's final value, and every old value its loads returned,
+   against what any order of its atomics allows */
+int frb_model_counter_check(int id, long long final_value) {
+  counter_t *c;
+  int errors = 0;
+  int width;
+  int lanes;
+  int shift;
+  int x;
+  int y;
+  int loads = 0;
+  int old_checked = 0;
+  if (id < 0 || id >= model.num_counters) {
+    printf("frb_model: no counter %d\n", id);
+    fflush(stdout);
+    return 1;
+  }
+  c = &model.counters[id];
+  width = lane_bits(c->lane_w);
+  lanes = (8 << c->size) / width;
+  if (c->spoiled) errors++;
+  for (x = 0; x < c->count; x++) {
+    const counter_op_t *op = &c->ops[x];
+    if (op->resp_b < 0 || (op->is_load && op->resp_r < 0)) {
+      printf("frb_model: counter at %010" PRIx64 ": atomic %d still open\n", c->addr, x);
+      errors++;
+    }
+    if (op->is_load && op->resp_r >= 0 && op->resp_r != op->resp_b) {
+      printf("frb_model: counter at %010" PRIx64 ": atomic %d answered B %d and R %d\n",
+             c->addr, x, op->resp_b, op->resp_r);
+      errors++;
+    }
+    if (op->is_load && op->has_old) loads++;
+  }
+
+  for (shift = 0; shift < lanes * width; shift += width) {
+    uint64_t lane_mask = (1ULL << width) - 1;
+    int64_t top = (int64_t)(lane_mask >> 1);
+    int64_t bottom = -top - 1;
+    uint64_t o = (c->init >> shift) & lane_mask;
+    uint64_t got = ((uint64_t)final_value >> shift) & lane_mask;
+    uint64_t sum = 0;
+    int64_t s_sum = 0;
+    int64_t s_pos = 0;
+    int64_t s_neg = 0;
+    uint64_t u_max = o;
+    int64_t s_max = lane_signed(o, width);
+    int ok = 0;
+    int monotone = 1;
+    int all_positive = 1;
+    int wraps;
+
+    /* Sum the applied operands of this lane */
+    for (x = 0; x < c->count; x++) {
+      uint64_t a = (c->ops[x].operand >> shift) & lane_mask;
+      int64_t sa = lane_signed(a, width);
+      if (c->ops[x].resp_b != FRB_RESP_OKAY) continue;
+      sum += a;
+      s_sum += sa;
+      if (sa > 0) s_pos += sa;
+      if (sa < 0) s_neg += sa;
+      if (a > u_max) u_max = a;
+      if (sa > s_max) s_max = sa;
+      if (a == 0) all_positive = 0;
+    }
+    wraps = o + sum > lane_mask;
+
+    /* Final value */
+    if (c->op < 0) {
+      ok = got == o;
+    } else if (c->op == FRB_AMO_UMAX) {
+      ok = got == u_max;
+    } else if (c->op == FRB_AMO_SMAX) {
+      ok = got == ((uint64_t)s_max & lane_mask);
+    } else if (c->add_mode == FRB_ADD_WRAP) {
+      ok = got == ((o + sum) & lane_mask);
+    } else if (c->add_mode == FRB_ADD_USAT) {
+      ok = got == (o == lane_mask || wraps ? lane_mask : o + sum);
+    } else {
+      int64_t so = lane_signed(o, width);
+      int64_t sg = lane_signed(got, width);
+      int64_t exact = so + s_sum;
+      if (so == top || so == bottom) {
+        ok = sg == so;
+      } else if (s_neg == 0) {
+        ok = sg == (exact > top ? top : exact);
+      } else if (s_pos == 0) {
+        ok = sg == (exact < bottom ? bottom : exact);
+      } else {
+        /* Mixed signs: the exact sum, or a bound that some order reaches */
+        monotone = 0;
+        ok = (sg == exact && exact <= top && exact >= bottom) ||
+             (sg == top && so + s_pos >= top) ||
+             (sg == bottom && so + s_neg <= bottom);
+      }
+    }
+    model.counter_checks++;
+    if (!ok) {
+      printf("frb_model: counter at %010" PRIx64 " size %d lane %d: final %0" PRIx64
+             ", initial %0" PRIx64 ", %d atomics\n",
+             c->addr, 1 << c->size, shift / width, got, o, c->count);
+      errors++;
+    }
+
+    /* Old values of loads, where the counter only moves one way */
+    if (c->op == FRB_AMO_ADD && c->add_mode == FRB_ADD_WRAP && wraps) monotone = 0;
+    if (!monotone) continue;
+    for (x = 0; x < c->count; x++) {
+      const counter_op_t *op = &c->ops[x];
+      int is_signed = c->op == FRB_AMO_SMAX ||
+                      (c->op == FRB_AMO_ADD && c->add_mode == FRB_ADD_SSAT);
+      int64_t low;
+      int64_t high;
+      uint64_t raw;
+      int64_t old;
+      if (!op->has_old) continue;
+      raw = (op->old >> shift) & lane_mask;
+      old = is_signed ? lane_signed(raw, width) : (int64_t)raw;
+      if (is_signed && c->op == FRB_AMO_ADD && s_pos == 0 && s_neg != 0) {
+        /* A falling counter: mirror the range */
+        int64_t must = lane_signed(o, width);
+        int64_t may = must;
+        for (y = 0; y < c->count; y++) {
+          int64_t a = lane_signed((c->ops[y].operand >> shift) & lane_mask, width);
+          if (y == x || c->ops[y].resp_b != FRB_RESP_OKAY) continue;
+          if (op_must_precede(&c->ops[y], op)) must += a;
+          if (op_may_precede(&c->ops[y], op)) may += a;
+        }
+        if (lane_signed(o, width) == bottom || lane_signed(o, width) == top)
+          must = may = lane_signed(o, width);
+        low = may < bottom ? bottom : may;
+        high = must < bottom ? bottom : must;
+      } else {
+        counter_old_range(c, x, shift, width, &low, &high, is_signed);
+      }
+      model.counter_checks++;
+      old_checked++;
+      if (old < low || old > high) {
+        if (errors < REPORT_LIMIT)
+          printf("frb_model: counter at %010" PRIx64 " lane %d: load %d returned %" PRId64
+                 ", outside %" PRId64 " to %" PRId64 " that its order allows\n",
+                 c->addr, shift / width, x, old, low, high);
+        errors++;
+      }
+
+      /* A strictly rising sum shows each value once */
+      if (c->op == FRB_AMO_ADD && c->add_mode == FRB_ADD_WRAP && all_positive) {
+        for (y = 0; y < x; y++) {
+          if (c->ops[y].has_old && ((c->ops[y].old >> shift) & lane_mask) == raw) {
+            if (errors < REPORT_LIMIT)
+              printf("frb_model: counter at %010" PRIx64 " lane %d: loads %d and %d both "
+                     "returned %0" PRIx64 "\n",
+                     c->addr, shift / width, y, x, raw);
+            errors++;
+          }
+        }
+      }
+    }
+  }
+  printf("frb_model: counter at %010" PRIx64 " size %d: %d atomics, %d loads, %d old "
+         "values checked, final %0llx, %s\n",
+         c->addr, 1 << c->size, c->count, loads, old_checked,
+         (unsigned long long)final_value, errors ? "WRONG" : "ok");
+  fflush(stdout);
+  return errors;
+}
+
+int frb_model_counter_checks(void) { return (int)model.counter_checks; }
+
+int frb_model_amo_old_checks(void) { return (int)model.amo_old_checks; }
 
 /* ------------------------------------------------------------------ */
 /* Setup                                                               */
@@ -533,6 +947,13 @@ void frb_model_init(int seed) {
     model.part_mode[p] = FRB_ADD_WRAP;
   }
   model.amo_built = 1;
+  model.amo_strict = 1;
+  for (p = 0; p < NUM_PARTS; p++) model.part_unsettled[p] = 0;
+  model.amo_old_checks = 0;
+  model.amo_unpredicted = 0;
+  model.counter_checks = 0;
+  model.bytes_free = 0;
+  counters_clear();
   model.next_seq = 1;
   model.now = 0;
   model.bytes_checked = 0;
@@ -547,6 +968,7 @@ void frb_model_reset(void) {
     if (model.txns[i].used) txn_free(&model.txns[i]);
   }
   ref_clear();
+  counters_clear();
 }
 
 void frb_model_set_part(int part, int mask, int lane_w, int add_mode) {
@@ -562,6 +984,12 @@ void frb_model_set_rd_err(long long la, int on) {
 }
 
 void frb_model_set_amo_built(int on) { model.amo_built = on; }
+
+void frb_model_set_amo_strict(int on) { model.amo_strict = on; }
+
+void frb_model_set_part_unsettled(int part, int on) {
+  if (part >= 0 && part < NUM_PARTS) model.part_unsettled[part] = on;
+}
 
 /* ------------------------------------------------------------------ */
 /* Memory store                                                        */
@@ -693,6 +1121,10 @@ int frb_model_rd_beat(int handle, int beat, const svBitVecVal *data, int resp,
     int count = byte_candidates(line, offset, txn->start, t, values, 256);
     int j;
     int match = 0;
+    if (count < 0) {
+      model.bytes_free++;
+      continue;
+    }
     model.bytes_checked++;
     model.candidates_seen += (uint64_t)count;
     if (count > model.candidates_max) model.candidates_max = count;
@@ -757,6 +1189,86 @@ void frb_model_wr_data(int handle, int beat, const svBitVecVal *data,
   txn->wstrb[beat] = strb[0];
 }
 
+/* Tell whether record a takes effect before record b on a shared byte */
+static int record_before(const record_t *a, const record_t *b) {
+  if (a->done != T_NEVER && a->done < b->issue) return 1;
+  return a->stream >= 0 && a->stream == b->stream && a->seq < b->seq;
+}
+
+/* Values a byte may hold just before an atomic takes effect. Earlier
+   writes and atomics of its own port come first, so they hide whatever
+   they are known to follow. Gives -1 when any value is possible. */
+static int amo_byte_candidates(ref_line_t *line, int offset, const txn_t *txn,
+                               int64_t t, uint8_t *values, int limit) {
+  int count = 0;
+  int i;
+  int k;
+  for (i = 0; i < line->count; i++) {
+    record_t *record = &line->records[i];
+    int hidden = 0;
+    int j;
+    int seen = 0;
+    if (!((record->mask >> offset) & 1)) continue;
+    if (record->issue > t || record->kill[offset] < t) continue;
+    if (record->stream == txn->port && record->seq == txn->seq) continue;
+    for (k = 0; k < line->count && !hidden; k++) {
+      record_t *later = &line->records[k];
+      if (k == i || !((later->mask >> offset) & 1)) continue;
+      if (later->stream != txn->port || later->seq >= txn->seq) continue;
+      if (later->issue > t) continue;
+      if (record_before(record, later)) hidden = 1;
+    }
+    if (hidden) continue;
+    if (record->wild) return -1;
+    for (j = 0; j < count; j++) {
+      if (values[j] == record->data[offset]) seen = 1;
+    }
+    if (!seen && count < limit) values[count++] = record->data[offset];
+  }
+  return count;
+}
+
+static uint64_t amo_mask(const txn_t *a) {
+  int bytes = 1 << (a->size > 3 ? 3 : a->size);
+  return ((1ULL << bytes) - 1) << (a->addr % LINE_BYTES);
+}
+
+static int amo_overlaps(const txn_t *a, uint64_t la, uint64_t mask) {
+  return (a->addr >> 6) == la && (amo_mask(a) & mask) != 0;
+}
+
+/* Make an open atomic's result unknown, because another operation may now
+   reach its bytes first */
+static void amo_unsettle(txn_t *a) {
+  ref_line_t *line;
+  int index;
+  if (!a->amo_recorded) return;
+  line = ref_line(a->addr >> 6);
+  index = record_find(line, a->seq, a->port);
+  if (index >= 0) line->records[index].wild = 1;
+  a->amo_known = 0;
+  a->amo_ambiguous = 1;
+}
+
+/* An operation that meets open atomics of other ports on its bytes may take
+   effect ahead of them */
+static void amo_unsettle_others(const txn_t *txn, uint64_t la, uint64_t mask,
+                                int same_port_later) {
+  int i;
+  for (i = 0; i < model.num_txns; i++) {
+    txn_t *a = &model.txns[i];
+    if (!a->used || a == txn || !a->is_write || a->atop == 0 || !a->issued)
+      continue;
+    if (a->got_b || a->got_r) continue;
+    if (same_port_later) {
+      if (a->port != txn->port || a->seq <= txn->seq) continue;
+    } else if (a->port == txn->port) {
+      continue;
+    }
+    if (amo_overlaps(a, la, mask)) amo_unsettle(a);
+  }
+}
+
 static void amo_issue(txn_t *txn, long long t) {
   int bytes = 1 << txn->size;
   int offset = (int)(txn->addr % LINE_BYTES);
@@ -764,27 +1276,34 @@ static void amo_issue(txn_t *txn, long long t) {
   ref_line_t *line = ref_line(txn->addr >> 6);
   uint64_t old = 0;
   uint64_t operand = 0;
-  uint64_t result;
+  uint64_t result = 0;
   record_t *record;
+  int known = 1;
   int b;
   if (amo_refused(txn)) return;
+  amo_unsettle_others(txn, txn->addr >> 6, amo_mask(txn), 0);
 
-  /* Take the old value, which must be unique */
+  /* Take the old value, which must be unique to be predicted */
   for (b = 0; b < bytes; b++) {
     uint8_t values[8];
-    int count = byte_candidates(line, offset + b, t, t, values, 8);
+    int count = amo_byte_candidates(line, offset + b, txn, t, values, 8);
+    operand |= (uint64_t)txn->wdata[lane + b] << (8 * b);
     if (count != 1) {
-      txn->amo_ambiguous = 1;
-      return;
+      known = 0;
+      continue;
     }
     txn->amo_old[b] = values[0];
     old |= (uint64_t)values[0] << (8 * b);
-    operand |= (uint64_t)txn->wdata[lane + b] << (8 * b);
   }
-  txn->amo_known = 1;
-  result = frb_model_amo_alu(old, operand, bytes, txn->atop & 7,
-                             model.part_lane[txn->part],
-                             model.part_mode[txn->part]);
+  txn->amo_known = known;
+  if (!known) {
+    txn->amo_ambiguous = 1;
+    model.amo_unpredicted++;
+  } else {
+    result = frb_model_amo_alu(old, operand, bytes, txn->atop & 7,
+                               model.part_lane[txn->part],
+                               model.part_mode[txn->part]);
+  }
 
   /* Record the new value like a write */
   record = record_add(line);
@@ -795,6 +1314,8 @@ static void amo_issue(txn_t *txn, long long t) {
   record->issue = t;
   record->stream = txn->port;
   record->seq = txn->seq;
+  record->wild = !known || model.part_unsettled[txn->part];
+  txn->amo_recorded = 1;
 }
 
 void frb_model_wr_issue(int handle, long long t) {
@@ -817,7 +1338,15 @@ void frb_model_wr_issue(int handle, long long t) {
 
   if (txn->atop != 0) {
     amo_issue(txn, t);
+    counter_log_issue(txn, t);
     return;
+  }
+  counter_log_issue(txn, t);
+  if (!txn->refused) {
+    for (v = 0; v < txn->num_visits; v++) {
+      if (txn->visits[v].mask)
+        amo_unsettle_others(txn, txn->visits[v].la, txn->visits[v].mask, 0);
+    }
   }
 
   /* Add one record for each line written */
@@ -916,7 +1445,7 @@ int frb_model_wr_resp(int handle, int resp, long long t) {
       must_fail = 1;
       may_fail = 1;
     }
-    if (txn->amo_ambiguous) {
+    if (txn->amo_ambiguous && model.amo_strict) {
       printf("frb_model: port %d id %02x addr %010" PRIx64
              ": atomic on a byte with several possible values, result "
              "cannot be predicted\n",
@@ -948,12 +1477,15 @@ int frb_model_wr_resp(int handle, int resp, long long t) {
     if (index < 0) continue;
     if (resp == FRB_RESP_SLVERR && (classes[v] == 2 || txn->atop != 0)) {
       record_remove(line, index);
+      if (txn->atop != 0)
+        amo_unsettle_others(txn, txn->visits[v].la, amo_mask(txn), 1);
     } else {
       record_complete(line, index, resp == FRB_RESP_SLVERR && classes[v] == 1,
                       t);
     }
   }
   for (v = 0; v < txn->num_visits; v++) line_prune(ref_line(txn->visits[v].la));
+  counter_log_b(txn, resp, t);
   txn->got_b = 1;
   if (!txn->needs_r || txn->got_r) txn_free(txn);
   fflush(stdout);
@@ -962,7 +1494,7 @@ int frb_model_wr_resp(int handle, int resp, long long t) {
 
 /* Check an R beat of an atomic: an AtomicLoad carries the old value */
 int frb_model_amo_rdata(int handle, int beat, const svBitVecVal *data,
-                        int resp, int last) {
+                        int resp, int last, long long t) {
   txn_t *txn = txn_get(handle);
   int errors = 0;
   int beats;
@@ -1006,7 +1538,9 @@ int frb_model_amo_rdata(int handle, int beat, const svBitVecVal *data,
            txn->id, resp);
     errors++;
   }
+  if (beat == 0) counter_log_r(txn, data, resp, t);
   if (resp == FRB_RESP_OKAY && txn->amo_known && beat == 0) {
+    model.amo_old_checks++;
     for (b = 0; b < bytes; b++) {
       int at = lane + b;
       uint8_t got = (uint8_t)(data[at / 4] >> (8 * (at % 4)));
@@ -1058,5 +1592,13 @@ void frb_model_report(void) {
          model.bytes_checked,
          model.bytes_checked ? (double)model.candidates_seen / (double)model.bytes_checked : 0.0,
          model.candidates_max);
+  if (model.bytes_free || model.amo_old_checks || model.amo_unpredicted ||
+      model.counter_checks) {
+    printf("frb_model: %" PRIu64 " read bytes free to hold any value, %" PRIu64
+           " atomic old values checked, %" PRIu64
+           " atomics left to the counter check, %" PRIu64 " counter checks\n",
+           model.bytes_free, model.amo_old_checks, model.amo_unpredicted,
+           model.counter_checks);
+  }
   fflush(stdout);
 }

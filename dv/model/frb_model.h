@@ -38,6 +38,8 @@ void frb_model_reset(void);
 void frb_model_set_part(int part, int mask, int lane_w, int add_mode);
 void frb_model_set_rd_err(long long la, int on);
 void frb_model_set_amo_built(int on);
+void frb_model_set_amo_strict(int on);
+void frb_model_set_part_unsettled(int part, int on);
 
 /* Memory store behind m_axi */
 void frb_model_mem_read(long long la, int half, svBitVecVal *data);
@@ -60,7 +62,7 @@ void frb_model_wr_data(int handle, int beat, const svBitVecVal *data,
 void frb_model_wr_issue(int handle, long long t);
 int frb_model_wr_resp(int handle, int resp, long long t);
 int frb_model_amo_rdata(int handle, int beat, const svBitVecVal *data,
-                        int resp, int last);
+                        int resp, int last, long long t);
 
 /* Queries */
 void frb_model_report(void);
@@ -69,6 +71,14 @@ int frb_model_touched_count(void);
 long long frb_model_touched_la(int index);
 int frb_model_amo_resp(int atop, long long addr, int len, int size, int burst,
                        int part);
+
+/* Counters: atomics on one location, checked against every order */
+int frb_model_counter_open(long long addr, int size, int part, long long t);
+long long frb_model_counter_init(int id);
+int frb_model_counter_check(int id, long long final_value);
+int frb_model_counter_checks(void);
+int frb_model_amo_old_checks(void);
+
 uint64_t frb_model_amo_alu(uint64_t old, uint64_t operand, int bytes, int op,
                            int lane_w, int add_mode);
 

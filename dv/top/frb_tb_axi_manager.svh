@@ -339,7 +339,7 @@ class frb_tb_axi_manager;
       txn.rdata.push_back(data);
       txn.rresp.push_back(resp);
       if (resp == RESP_SLVERR) slverr_count++;
-      bad = frb_model_amo_rdata(txn.handle, beat, data, int'(resp), int'(last));
+      bad = frb_model_amo_rdata(txn.handle, beat, data, int'(resp), int'(last), now());
       if (bad != 0) begin
         txn.errors += bad;
         report_error($sformatf("atomic read beat %0d wrong for %s", beat, txn.describe()));

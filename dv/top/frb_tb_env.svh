@@ -1057,6 +1057,8 @@ class frb_tb_env;
     end
   endtask
 
+  `include "frb_tb_atomic_tests.svh"
+
   // ------------------------------------------------------------------
   // Run one test by name
   // ------------------------------------------------------------------
@@ -1093,6 +1095,17 @@ class frb_tb_env;
       "top_hit_latency": test_hit_latency();
       "top_fill_bandwidth": test_fill_bandwidth();
       "top_streams": test_streams();
+      "top_amo_ops": test_amo_ops();
+      "top_amo_refused": test_amo_refused();
+      "top_amo_arith": test_amo_arith();
+      "top_amo_evict": test_amo_evict();
+      "top_amo_hot": test_amo_hot();
+      "top_amo_random": test_amo_random();
+      "top_amo_mode": test_amo_mode();
+      "top_amo_displace": test_amo_displace(0);
+      "top_amo_displace_maint": test_amo_displace(1);
+      "top_amo_victim": test_amo_victim(0);
+      "top_amo_victim_maint": test_amo_victim(1);
       default: expect_true(0, $sformatf("no test named %s", name));
     endcase
   endtask

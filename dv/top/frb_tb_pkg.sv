@@ -17,6 +17,11 @@ package frb_tb_pkg;
     input int on
   );
   import "DPI-C" function void frb_model_set_amo_built(input int on);
+  import "DPI-C" function void frb_model_set_amo_strict(input int on);
+  import "DPI-C" function void frb_model_set_part_unsettled(
+    input int part,
+    input int on
+  );
   import "DPI-C" function void frb_model_mem_read(
     input longint la,
     input int half,
@@ -83,7 +88,8 @@ package frb_tb_pkg;
     input int beat,
     input bit [DATA_W-1:0] data,
     input int resp,
-    input int last
+    input int last,
+    input longint t
   );
   import "DPI-C" function int frb_model_outstanding();
   import "DPI-C" function void frb_model_report();
@@ -97,6 +103,28 @@ package frb_tb_pkg;
     input int burst,
     input int part
   );
+
+  import "DPI-C" function longint unsigned frb_model_amo_alu(
+    input longint unsigned old,
+    input longint unsigned operand,
+    input int bytes,
+    input int op,
+    input int lane_w,
+    input int add_mode
+  );
+  import "DPI-C" function int frb_model_counter_open(
+    input longint addr,
+    input int size,
+    input int part,
+    input longint t
+  );
+  import "DPI-C" function longint frb_model_counter_init(input int id);
+  import "DPI-C" function int frb_model_counter_check(
+    input int id,
+    input longint final_value
+  );
+  import "DPI-C" function int frb_model_counter_checks();
+  import "DPI-C" function int frb_model_amo_old_checks();
 
   localparam int CLK_PERIOD = 10;
   localparam int WATCHDOG_CYCLES = 20000;
