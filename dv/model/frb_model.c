@@ -110,6 +110,7 @@ typedef struct {
   int count;
   int capacity;
   int64_t resident_time;
+  int64_t last_close;
 } ref_line_t;
 
 typedef struct {
@@ -451,7 +452,10 @@ static int visit_fail_class(const txn_t *txn, uint64_t la, int full) {
   ref_line_t *line;
   if (!empty_mask && !fill_error) return 0;
   line = ref_line(la);
-  if (!empty_mask && full) return other_open_on_line(txn, la) ? 1 : 0;
+  /* A full write that met another operation on the line may have parked
+     behind its failing fill */
+  if (!empty_mask && full)
+    return other_open_on_line(txn, la) || line->last_close >= txn->start ? 1 : 0;
   return line->resident_time == T_NEVER ? 2 : 1;
 }
 
@@ -1150,7 +1154,10 @@ int frb_model_rd_beat(int handle, int beat, const svBitVecVal *data, int resp,
 
 void frb_model_rd_end(int handle) {
   txn_t *txn = txn_get(handle);
-  if (txn) txn_free(txn);
+  int v;
+  if (!txn) return;
+  for (v = 0; v < txn->num_visits; v++) ref_line(txn->visits[v].la)->last_close = model.now;
+  txn_free(txn);
 }
 
 /* ------------------------------------------------------------------ */
@@ -1484,7 +1491,11 @@ int frb_model_wr_resp(int handle, int resp, long long t) {
                       t);
     }
   }
-  for (v = 0; v < txn->num_visits; v++) line_prune(ref_line(txn->visits[v].la));
+  for (v = 0; v < txn->num_visits; v++) {
+    ref_line_t *line = ref_line(txn->visits[v].la);
+    line->last_close = t;
+    line_prune(line);
+  }
   counter_log_b(txn, resp, t);
   txn->got_b = 1;
   if (!txn->needs_r || txn->got_r) txn_free(txn);

@@ -18,6 +18,7 @@
   int amo_counter_op[$];
   int amo_counter_pct[$];
   bit amo_stop;
+  int amo_hot_counters;
 
   // ------------------------------------------------------------------
   // Atomic helpers
@@ -196,6 +197,7 @@
   endfunction
 
   function void clear_counters();
+    amo_hot_counters = 0;
     amo_counters.delete();
     amo_counter_addr.delete();
     amo_counter_size.delete();
@@ -229,7 +231,8 @@
     int index;
     int part;
     int atop;
-    index = $urandom_range(amo_counters.size() - 1);
+    if (amo_hot_counters > 0 && $urandom_range(1) == 0) index = $urandom_range(amo_hot_counters - 1);
+    else index = $urandom_range(amo_counters.size() - 1);
     part = amo_counter_part[index];
     atop = amo_counter_op[index] | ($urandom_range(99) < amo_counter_pct[index] ? 6'h10 : 6'h20);
     return amo_txn(amo_counter_addr[index], atop, amo_counter_size[index], part, counter_operand(
@@ -729,6 +732,7 @@
   task setup_counters(longint counter_lines[$], int hot_count);
     foreach (counter_lines[i]) do_txn(i % 2, counter_line(counter_lines[i], 0, i));
     foreach (counter_lines[i]) line_counters(counter_lines[i], i < hot_count);
+    amo_hot_counters = 9 * hot_count;
   endtask
 
   task mixed_round(frb_tb_traffic traffic, int plain, int atomics, int lanes[NUM_PARTS],
