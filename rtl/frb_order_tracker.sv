@@ -24,7 +24,7 @@ module frb_order_tracker
 
     // Slice responses, always accepted
     input logic xbar_trk_rsp_valid,
-    /* verilator lint_off UNUSEDSIGNAL */  // the crossbar has already routed on dst, and the slots count their own beats
+    /* verilator lint_off UNUSEDSIGNAL */  // routed on dst already, and slots count their own beats
     input rsp_t xbar_trk_rsp,
     /* verilator lint_on UNUSEDSIGNAL */
 
@@ -37,10 +37,9 @@ module frb_order_tracker
     output axi_b_t trk_axi_b
 );
 
-  localparam int BEATS_W = 7;
+  localparam int LEFT_W = 6;
+  localparam int WRAP_W = 3;
   localparam int VISITS_W = 8;
-  localparam int R_DEPTH = 3;
-  localparam int R_COUNT_W = $clog2(R_DEPTH + 1);
 
   typedef struct packed {
     logic [AXI_ID_W-1:0] id;
@@ -54,8 +53,8 @@ module frb_order_tracker
   logic       [  RD_SLOTS-1:0][  AXI_ID_W-1:0] slot_id_q;
   logic       [  RD_SLOTS-1:0][LINE_OFF_W-1:0] slot_offset_q;
   logic       [  RD_SLOTS-1:0][           2:0] slot_size_q;
-  logic       [  RD_SLOTS-1:0][LINE_OFF_W-1:0] slot_wrap_mask_q;
-  logic       [  RD_SLOTS-1:0][   BEATS_W-1:0] slot_left_q;
+  logic       [  RD_SLOTS-1:0][    WRAP_W-1:0] slot_wrap_q;
+  logic       [  RD_SLOTS-1:0][    LEFT_W-1:0] slot_left_q;
   logic       [  RD_SLOTS-1:0]                 slot_last_q;
   logic       [  RD_SLOTS-1:0]                 slot_err_q;
   axi_resp_e  [  RD_SLOTS-1:0]                 slot_resp_q;
@@ -77,6 +76,7 @@ module frb_order_tracker
   logic                                        alloc_wait;
   logic                                        alloc_wait_live;
   logic       [  RD_TAG_W-1:0]                 alloc_wait_slot;
+  logic       [    WRAP_W-1:0]                 alloc_wrap;
 
   // Slice responses
   logic                                        rsp_data;
@@ -101,6 +101,7 @@ module frb_order_tracker
   logic       [LINE_OFF_W-1:0]                 sel_aligned;
   logic       [LINE_OFF_W-1:0]                 sel_step;
   logic       [LINE_OFF_W-1:0]                 sel_next_offset;
+  logic       [LINE_OFF_W-1:0]                 sel_wrap_mask;
   logic                                        sel_done;
   beat_meta_t                                  sel_meta;
   logic                                        issue;
@@ -110,12 +111,15 @@ module frb_order_tracker
 
   // Beat pipeline and R queue
   logic                                        pend_valid_q;
+  logic                                        pend_push;
+  logic                                        pend_free;
+  logic                                        r_room;
   beat_meta_t                                  pend_meta_q;
   logic       [    DATA_W-1:0]                 ram_rdata;
   logic                                        r_push;
   axi_r_t                                      r_push_data;
-  logic       [ R_COUNT_W-1:0]                 r_count;
-  logic       [   R_COUNT_W:0]                 r_after;
+  logic                                        r_valid_q;
+  axi_r_t                                      r_q;
 
   // Write entries
   logic       [WR_ENTRIES-1:0]                 entry_valid_q;
@@ -182,10 +186,20 @@ module frb_order_tracker
     alloc_wait_live = alloc_wait && !(release_slot && (alloc_wait_slot == sel_slot));
   end
 
+  // Store the wrap mask, always 2^k - 1, as its number of ones k
+  always_comb begin
+    alloc_wrap = '0;
+    for (int b = 0; b < LINE_OFF_W; b++) begin
+      if (ing_trk_rd.wrap_mask[b]) begin
+        alloc_wrap = WRAP_W'(b + 1);
+      end
+    end
+  end
+
   // Decode slice responses
-  assign rsp_data  = xbar_trk_rsp_valid && xbar_trk_rsp.is_data;
-  assign rsp_ack   = xbar_trk_rsp_valid && !xbar_trk_rsp.is_data;
-  assign rsp_slot  = xbar_trk_rsp.rd_tag;
+  assign rsp_data = xbar_trk_rsp_valid && xbar_trk_rsp.is_data;
+  assign rsp_ack = xbar_trk_rsp_valid && !xbar_trk_rsp.is_data;
+  assign rsp_slot = xbar_trk_rsp.rd_tag;
   assign rsp_error = (xbar_trk_rsp.resp != RESP_OKAY);
 
   // The one beat of an AtomicLoad also acknowledges its write entry
@@ -241,21 +255,24 @@ module frb_order_tracker
   assign sel_bypass = !sel_zero && !sel_from_ram && !pend_valid_q && rsp_data &&
       (rsp_slot == sel_slot) && (xbar_trk_rsp.half == sel_need_half);
 
-  // Leave room in the R queue for the beat in the pipeline. The queue takes
-  // no push while full, even with a pop in the same cycle, so the count
-  // ignores R handshakes; three entries keep one beat a cycle going.
-  assign r_after = (R_COUNT_W + 1)'(r_count) + (R_COUNT_W + 1)'(pend_valid_q);
-  assign issue_slow = sel_valid && (sel_zero || sel_from_ram) && (r_after < (R_COUNT_W + 1)'(R_DEPTH));
-  assign issue_fast = sel_valid && sel_bypass && (r_after < (R_COUNT_W + 1)'(R_DEPTH));
+  // Load the R register when it is empty or being taken. A beat read from
+  // the RAM waits in the RAM's output register, which holds its data until
+  // the next read, so one R register keeps one beat a cycle going.
+  assign r_room = !r_valid_q || axi_trk_r_ready;
+  assign pend_push = pend_valid_q && r_room;
+  assign pend_free = !pend_valid_q || pend_push;
+  assign issue_slow = sel_valid && (sel_zero || sel_from_ram) && pend_free;
+  assign issue_fast = sel_valid && sel_bypass && r_room;
   assign issue = issue_slow || issue_fast;
 
   // Step the beat address, wrapping inside the visit
   assign sel_aligned = slot_offset_q[sel_slot] &
       ~LINE_OFF_W'((7'd1 << slot_size_q[sel_slot]) - 7'd1);
   assign sel_step = LINE_OFF_W'(7'd1 << slot_size_q[sel_slot]);
-  assign sel_next_offset = (slot_offset_q[sel_slot] & ~slot_wrap_mask_q[sel_slot]) |
-      ((sel_aligned + sel_step) & slot_wrap_mask_q[sel_slot]);
-  assign sel_done = (slot_left_q[sel_slot] == BEATS_W'(1));
+  assign sel_wrap_mask = LINE_OFF_W'((7'd1 << slot_wrap_q[sel_slot]) - 7'd1);
+  assign sel_next_offset = (slot_offset_q[sel_slot] & ~sel_wrap_mask) |
+      ((sel_aligned + sel_step) & sel_wrap_mask);
+  assign sel_done = (slot_left_q[sel_slot] == '0);
   assign release_slot = issue && sel_done;
 
   always_comb begin
@@ -291,7 +308,7 @@ module frb_order_tracker
       slot_id_q        <= '0;
       slot_offset_q    <= '0;
       slot_size_q      <= '0;
-      slot_wrap_mask_q <= '0;
+      slot_wrap_q      <= '0;
       slot_left_q      <= '0;
       slot_last_q      <= '0;
       slot_err_q       <= '0;
@@ -329,17 +346,17 @@ module frb_order_tracker
         end
       end
       if (alloc_fire) begin
-        slot_valid_q[alloc_slot]     <= 1'b1;
-        slot_id_q[alloc_slot]        <= ing_trk_rd.id;
-        slot_offset_q[alloc_slot]    <= ing_trk_rd.offset;
-        slot_size_q[alloc_slot]      <= ing_trk_rd.size;
-        slot_wrap_mask_q[alloc_slot] <= ing_trk_rd.wrap_mask;
-        slot_left_q[alloc_slot]      <= ing_trk_rd.beats;
-        slot_last_q[alloc_slot]      <= ing_trk_rd.last;
-        slot_err_q[alloc_slot]       <= ing_trk_rd.err;
-        slot_resp_q[alloc_slot]      <= RESP_OKAY;
-        slot_amo_q[alloc_slot]       <= ing_trk_rd.amo;
-        slot_arrived_q[alloc_slot]   <= '0;
+        slot_valid_q[alloc_slot]   <= 1'b1;
+        slot_id_q[alloc_slot]      <= ing_trk_rd.id;
+        slot_offset_q[alloc_slot]  <= ing_trk_rd.offset;
+        slot_size_q[alloc_slot]    <= ing_trk_rd.size;
+        slot_wrap_q[alloc_slot]    <= alloc_wrap;
+        slot_left_q[alloc_slot]    <= LEFT_W'(ing_trk_rd.beats - 1'b1);
+        slot_last_q[alloc_slot]    <= ing_trk_rd.last;
+        slot_err_q[alloc_slot]     <= ing_trk_rd.err;
+        slot_resp_q[alloc_slot]    <= RESP_OKAY;
+        slot_amo_q[alloc_slot]     <= ing_trk_rd.amo;
+        slot_arrived_q[alloc_slot] <= '0;
         // An AtomicLoad gets only the half that holds its operand
         if (ing_trk_rd.amo) begin
           slot_arrived_q[alloc_slot][!ing_trk_rd.offset[LINE_OFF_W-1]] <= 1'b1;
@@ -367,11 +384,11 @@ module frb_order_tracker
       .wmask('1)
   );
 
-  // Carry the beat through the RAM read
+  // Carry the beat through the RAM read, and hold it there until it is queued
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pend_valid_q <= 1'b0;
-    end else begin
+    end else if (pend_free) begin
       pend_valid_q <= issue_slow;
     end
   end
@@ -382,8 +399,8 @@ module frb_order_tracker
     end
   end
 
-  // Queue R beats
-  assign r_push = pend_valid_q || issue_fast;
+  // Send R beats from a register
+  assign r_push = pend_push || issue_fast;
 
   always_comb begin
     if (pend_valid_q) begin
@@ -399,22 +416,22 @@ module frb_order_tracker
     end
   end
 
-  /* verilator lint_off PINCONNECTEMPTY */  // room is tracked ahead of the push
-  frb_fifo #(
-      .T    (axi_r_t),
-      .DEPTH(R_DEPTH)
-  ) u_r_queue (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .push_valid(r_push),
-      .push_ready(),
-      .push_data (r_push_data),
-      .pop_valid (trk_axi_r_valid),
-      .pop_ready (axi_trk_r_ready),
-      .pop_data  (trk_axi_r),
-      .count     (r_count)
-  );
-  /* verilator lint_on PINCONNECTEMPTY */
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      r_valid_q <= 1'b0;
+    end else if (r_room) begin
+      r_valid_q <= r_push;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (r_push) begin
+      r_q <= r_push_data;
+    end
+  end
+
+  assign trk_axi_r_valid = r_valid_q;
+  assign trk_axi_r       = r_q;
 
   // Offer the lowest free write entry
   always_comb begin

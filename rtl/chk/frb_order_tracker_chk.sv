@@ -43,7 +43,9 @@ module frb_order_tracker_chk
     input logic      [WR_ENTRIES-1:0]               entry_no_ack_q,
     input logic      [WR_ENTRIES-1:0][         7:0] entry_open_q,
     input logic                                     b_push,
-    input logic      [  WR_TAG_W-1:0]               b_entry
+    input logic      [  WR_TAG_W-1:0]               b_entry,
+    input logic                                     r_push,
+    input logic                                     r_push_ready
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -208,6 +210,13 @@ module frb_order_tracker_chk
     ing_trk_wvisit_valid |-> entry_valid_q[ing_trk_wvisit.entry] &&
       !entry_sent_q[ing_trk_wvisit.entry]);
 
+  // The R register has room for every beat pushed, and wrap masks are 2^k - 1
+  a_r_push_room :
+  assert property (@(posedge clk) disable iff (!rst_n) r_push |-> r_push_ready);
+  a_wrap_mask_shape :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ing_trk_rd_valid |-> ((ing_trk_rd.wrap_mask & (ing_trk_rd.wrap_mask + 1'b1)) == '0));
+
   // Per-ID order of R and B
   a_r_in_id_order :
   assert property (@(posedge clk) disable iff (!rst_n) slot_starts |-> !older_slot_waits);
@@ -264,5 +273,7 @@ bind frb_order_tracker frb_order_tracker_chk u_chk (
     .entry_no_ack_q      (entry_no_ack_q),
     .entry_open_q        (entry_open_q),
     .b_push              (b_push),
-    .b_entry             (b_entry)
+    .b_entry             (b_entry),
+    .r_push              (r_push),
+    .r_push_ready        (r_room)
 );
