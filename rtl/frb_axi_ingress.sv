@@ -48,12 +48,18 @@ module frb_axi_ingress
     input part_mode_t [NUM_PARTS-1:0] regs_ing_part_mode
 );
 
+  logic                     aw_skid_valid_q;
+  axi_aw_t                  aw_skid_q;
   axi_aw_t                  skid_aw;
   logic                     skid_aw_valid;
   logic                     skid_aw_pop;
+  logic                     w_skid_valid_q;
+  axi_w_t                   w_skid_q;
   axi_w_t                   skid_w;
   logic                     skid_w_valid;
   logic                     skid_w_pop;
+  logic                     ar_skid_valid_q;
+  axi_ar_t                  ar_skid_q;
   axi_ar_t                  skid_ar;
   logic                     skid_ar_valid;
   logic                     skid_ar_pop;
@@ -71,6 +77,8 @@ module frb_axi_ingress
   rd_visit_t                visit;
   logic      [    LA_W-1:0] visit_la;
   logic      [  PART_W-1:0] visit_part;
+  logic      [ SLICE_W-1:0] visit_slice;
+  logic      [ SLICE_W-1:0] wr_flit_slice;
 
   logic                     wr_flit_valid;
   logic                     wr_flit_take;
@@ -90,57 +98,68 @@ module frb_axi_ingress
   logic                     prefer_write_q;
   logic                     req_fire;
 
-  // Skid buffers, closed until the slices are ready
-  /* verilator lint_off PINCONNECTEMPTY */  // the fill level is not needed
-  frb_fifo #(
-      .T    (axi_aw_t),
-      .DEPTH(2)
-  ) u_aw_skid (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .push_valid(axi_ing_aw_valid && top_ing_ready_en),
-      .push_ready(aw_push_ready),
-      .push_data (axi_ing_aw),
-      .pop_valid (skid_aw_valid),
-      .pop_ready (skid_aw_pop),
-      .pop_data  (skid_aw),
-      .count     ()
-  );
-  /* verilator lint_on PINCONNECTEMPTY */
+  // Hold one AW, with a ready from a flop. The burst registers behind it
+  // take it as the previous burst ends, so only an atomic or a one-beat write
+  // can see a gap, and a one-beat write needs two flits anyway.
+  assign aw_push_ready = !aw_skid_valid_q;
+  assign skid_aw_valid = aw_skid_valid_q;
+  assign skid_aw       = aw_skid_q;
 
-  /* verilator lint_off PINCONNECTEMPTY */  // the fill level is not needed
-  frb_fifo #(
-      .T    (axi_w_t),
-      .DEPTH(2)
-  ) u_w_skid (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .push_valid(axi_ing_w_valid && top_ing_ready_en),
-      .push_ready(w_push_ready),
-      .push_data (axi_ing_w),
-      .pop_valid (skid_w_valid),
-      .pop_ready (skid_w_pop),
-      .pop_data  (skid_w),
-      .count     ()
-  );
-  /* verilator lint_on PINCONNECTEMPTY */
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aw_skid_valid_q <= 1'b0;
+    end else if (aw_push_ready || skid_aw_pop) begin
+      aw_skid_valid_q <= aw_push_ready && axi_ing_aw_valid && top_ing_ready_en;
+    end
+  end
 
-  /* verilator lint_off PINCONNECTEMPTY */  // the fill level is not needed
-  frb_fifo #(
-      .T    (axi_ar_t),
-      .DEPTH(2)
-  ) u_ar_skid (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .push_valid(axi_ing_ar_valid && top_ing_ready_en),
-      .push_ready(ar_push_ready),
-      .push_data (axi_ing_ar),
-      .pop_valid (skid_ar_valid),
-      .pop_ready (skid_ar_pop),
-      .pop_data  (skid_ar),
-      .count     ()
-  );
-  /* verilator lint_on PINCONNECTEMPTY */
+  always_ff @(posedge clk) begin
+    if (aw_push_ready && axi_ing_aw_valid) begin
+      aw_skid_q <= axi_ing_aw;
+    end
+  end
+
+  // Hold one W beat and refill in the cycle it is taken. WREADY therefore
+  // follows the image and the crossbar ready combinationally, which keeps
+  // one beat a cycle with a single entry.
+  assign w_push_ready = !skid_w_valid || skid_w_pop;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      w_skid_valid_q <= 1'b0;
+    end else if (w_push_ready) begin
+      w_skid_valid_q <= axi_ing_w_valid && top_ing_ready_en;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (w_push_ready && axi_ing_w_valid) begin
+      w_skid_q <= axi_ing_w;
+    end
+  end
+
+  assign skid_w_valid  = w_skid_valid_q;
+  assign skid_w        = w_skid_q;
+
+  // Hold one AR, with a ready from a flop. A READ brings two response beats,
+  // so the gap after a one-visit read costs no R bandwidth.
+  assign ar_push_ready = !ar_skid_valid_q;
+  assign skid_ar_valid = ar_skid_valid_q;
+  assign skid_ar       = ar_skid_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ar_skid_valid_q <= 1'b0;
+    end else if (ar_push_ready || skid_ar_pop) begin
+      ar_skid_valid_q <= ar_push_ready && axi_ing_ar_valid && top_ing_ready_en;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ar_push_ready && axi_ing_ar_valid) begin
+      ar_skid_q <= axi_ing_ar;
+    end
+  end
 
   assign ing_axi_aw_ready = top_ing_ready_en && aw_push_ready;
   assign ing_axi_w_ready  = top_ing_ready_en && w_push_ready;
@@ -161,7 +180,8 @@ module frb_axi_ingress
       .ing_rsplit_visit_take    (visit_take),
       .rsplit_ing_visit         (visit),
       .rsplit_ing_visit_la      (visit_la),
-      .rsplit_ing_visit_part    (visit_part)
+      .rsplit_ing_visit_part    (visit_part),
+      .rsplit_ing_visit_slice   (visit_slice)
   );
 
   // Write bursts into gathered line images
@@ -189,6 +209,7 @@ module frb_axi_ingress
       .ing_wgather_flit_take    (wr_flit_take),
       .wgather_ing_flit_second  (wr_flit_second),
       .wgather_ing_flit         (wgather_flit),
+      .wgather_ing_flit_slice   (wr_flit_slice),
       .wgather_ing_flit_slot    (wr_flit_slot),
       .wgather_ing_amo_visit    (amo_visit)
   );
@@ -232,7 +253,7 @@ module frb_axi_ingress
 
   assign ing_xbar_req_valid = pick_write ? wr_flit_valid : rd_flit_valid;
   assign ing_xbar_req_flit  = pick_write ? wr_flit : rd_flit;
-  assign ing_xbar_req_slice = slice_of(ing_xbar_req_flit.hdr.la);
+  assign ing_xbar_req_slice = pick_write ? wr_flit_slice : visit_slice;
   assign req_fire           = ing_xbar_req_valid && xbar_ing_req_ready;
   assign wr_flit_take       = req_fire && pick_write;
 
@@ -262,7 +283,7 @@ module frb_axi_ingress
     end else begin
       ing_trk_rd_valid = visit_valid && (visit.err ? !(wgather_valid && wr_flit_slot) :
           (!pick_write && xbar_ing_req_ready));
-      ing_trk_rd       = visit;
+      ing_trk_rd = visit;
     end
   end
 

@@ -20,11 +20,12 @@ module frb_ing_rsplit
     input  logic [ AXI_LEN_W:0] wgather_rsplit_atom_beats,
 
     // Line visits
-    output logic                   rsplit_ing_visit_valid,
-    input  logic                   ing_rsplit_visit_take,
-    output rd_visit_t              rsplit_ing_visit,
-    output logic      [  LA_W-1:0] rsplit_ing_visit_la,
-    output logic      [PART_W-1:0] rsplit_ing_visit_part
+    output logic                    rsplit_ing_visit_valid,
+    input  logic                    ing_rsplit_visit_take,
+    output rd_visit_t               rsplit_ing_visit,
+    output logic      [   LA_W-1:0] rsplit_ing_visit_la,
+    output logic      [ PART_W-1:0] rsplit_ing_visit_part,
+    output logic      [SLICE_W-1:0] rsplit_ing_visit_slice
 );
 
   localparam int BEATS_W = AXI_LEN_W + 1;
@@ -159,13 +160,14 @@ module frb_ing_rsplit
   end
 
   // Load the visit into the output register
-  logic                   split_valid;
-  logic                   split_take;
-  rd_visit_t              split_visit;
-  logic                   visit_valid_q;
-  rd_visit_t              visit_q;
-  logic      [  LA_W-1:0] visit_la_q;
-  logic      [PART_W-1:0] visit_part_q;
+  logic                    split_valid;
+  logic                    split_take;
+  rd_visit_t               split_visit;
+  logic                    visit_valid_q;
+  rd_visit_t               visit_q;
+  logic      [   LA_W-1:0] visit_la_q;
+  logic      [ PART_W-1:0] visit_part_q;
+  logic      [SLICE_W-1:0] visit_slice_q;
 
   assign split_valid = from_atom || skid_rsplit_ar_valid;
   assign split_take  = !visit_valid_q || ing_rsplit_visit_take;
@@ -222,9 +224,10 @@ module frb_ing_rsplit
 
   always_ff @(posedge clk) begin
     if (visit_fire) begin
-      visit_q      <= split_visit;
-      visit_la_q   <= addr[ADDR_W-1:LINE_OFF_W];
-      visit_part_q <= burst_user;
+      visit_q       <= split_visit;
+      visit_la_q    <= addr[ADDR_W-1:LINE_OFF_W];
+      visit_part_q  <= burst_user;
+      visit_slice_q <= slice_of(addr[ADDR_W-1:LINE_OFF_W]);
     end
   end
 
@@ -232,5 +235,6 @@ module frb_ing_rsplit
   assign rsplit_ing_visit       = visit_q;
   assign rsplit_ing_visit_la    = visit_la_q;
   assign rsplit_ing_visit_part  = visit_part_q;
+  assign rsplit_ing_visit_slice = visit_slice_q;
 
 endmodule

@@ -39,12 +39,13 @@ module frb_ing_wgather
 
     // Write flits, half 0 then half 1, or one ATOMIC flit. An AtomicLoad
     // flit also needs a read slot for the visit it offers.
-    output logic      wgather_ing_flit_valid,
-    input  logic      ing_wgather_flit_take,
-    output logic      wgather_ing_flit_second,
-    output req_flit_t wgather_ing_flit,
-    output logic      wgather_ing_flit_slot,
-    output rd_visit_t wgather_ing_amo_visit
+    output logic                    wgather_ing_flit_valid,
+    input  logic                    ing_wgather_flit_take,
+    output logic                    wgather_ing_flit_second,
+    output req_flit_t               wgather_ing_flit,
+    output logic      [SLICE_W-1:0] wgather_ing_flit_slice,
+    output logic                    wgather_ing_flit_slot,
+    output rd_visit_t               wgather_ing_amo_visit
 );
 
   localparam int BEATS_W = AXI_LEN_W + 1;
@@ -53,83 +54,89 @@ module frb_ing_wgather
   localparam int HALF_OFF_W = LINE_OFF_W - 1;
 
   // Current burst
-  logic                      burst_valid_q;
-  logic    [     ADDR_W-1:0] burst_addr_q;
-  logic    [    BEATS_W-1:0] burst_left_q;
-  logic    [            2:0] burst_size_q;
-  logic    [     ADDR_W-1:0] burst_wrap_q;
-  logic    [   WR_TAG_W-1:0] burst_entry_q;
-  logic    [     PART_W-1:0] burst_part_q;
-  logic                      burst_drain_q;
-  logic                      burst_atom_rd_q;
-  logic                      burst_amo_q;
-  logic                      burst_amo_load_q;
-  amo_op_e                   burst_amo_op_q;
-  logic    [   AXI_ID_W-1:0] burst_id_q;
-  logic    [    BEATS_W-1:0] burst_rd_beats_q;
+  logic                       burst_valid_q;
+  logic     [     ADDR_W-1:0] burst_addr_q;
+  logic     [    BEATS_W-1:0] burst_left_q;
+  logic     [            2:0] burst_size_q;
+  logic     [     ADDR_W-1:0] burst_wrap_q;
+  logic     [   WR_TAG_W-1:0] burst_entry_q;
+  logic     [     PART_W-1:0] burst_part_q;
+  logic                       burst_drain_q;
+  logic                       burst_atom_rd_q;
+  logic                       burst_amo_q;
+  logic                       burst_amo_load_q;
+  amo_op_e                    burst_amo_op_q;
+  logic     [   AXI_ID_W-1:0] burst_id_q;
+  logic     [    BEATS_W-1:0] burst_rd_beats_q;
 
   // Atomic read request
-  logic                      atom_valid_q;
-  logic    [   AXI_ID_W-1:0] atom_id_q;
-  logic    [    BEATS_W-1:0] atom_beats_q;
+  logic                       atom_valid_q;
+  logic     [   AXI_ID_W-1:0] atom_id_q;
+  logic     [    BEATS_W-1:0] atom_beats_q;
 
-  // Line image and the second half waiting to go
-  logic    [     LINE_W-1:0] image_data_q;
-  logic    [LINE_STRB_W-1:0] image_strb_q;
-  logic                      image_busy_q;
-  logic    [       LA_W-1:0] image_la_q;
-  logic    [   WR_TAG_W-1:0] image_entry_q;
-  logic    [     PART_W-1:0] image_part_q;
-  logic                      image_amo_q;
-  logic                      image_amo_load_q;
-  amo_op_e                   image_amo_op_q;
-  logic    [            1:0] image_amo_size_q;
-  logic    [ LINE_OFF_W-1:0] image_offset_q;
-  logic    [   AXI_ID_W-1:0] image_id_q;
-  logic                      second_valid_q;
-  logic    [     DATA_W-1:0] second_data_q;
-  logic    [     STRB_W-1:0] second_strb_q;
-  op_hdr_t                   second_hdr_q;
+  // Line image, shared by the visit being sent and the next one
+  logic     [     LINE_W-1:0] image_data_q;
+  logic     [LINE_STRB_W-1:0] image_strb_q;
+  logic                       image_busy_q;
+  logic     [       LA_W-1:0] image_la_q;
+  logic     [   WR_TAG_W-1:0] image_entry_q;
+  logic     [     PART_W-1:0] image_part_q;
+  logic                       image_amo_q;
+  logic                       image_amo_load_q;
+  amo_op_e                    image_amo_op_q;
+  logic     [            1:0] image_amo_size_q;
+  logic     [ LINE_OFF_W-1:0] image_offset_q;
+  logic     [   AXI_ID_W-1:0] image_id_q;
+  logic                       second_valid_q;
+  logic     [       LA_W-1:0] second_la_q;
+  logic     [     PART_W-1:0] second_part_q;
+  logic     [   WR_TAG_W-1:0] second_entry_q;
+  logic                       second_full_q;
+  op_hdr_t                    second_hdr;
+  logic     [    SLICE_W-1:0] second_slice_q;
+  logic     [    SLICE_W-1:0] image_slice_q;
 
   // Address decode
-  logic    [ LINE_OFF_W-1:0] aw_size_mask;
-  logic    [    BEATS_W-1:0] aw_beats;
-  logic    [    BYTES_W-1:0] aw_bytes;
-  logic                      aw_wrap_len_ok;
-  logic                      aw_atomic;
-  logic                      aw_amo_code;
-  logic                      aw_amo_shape;
-  logic                      aw_amo;
-  amo_op_e                   aw_amo_op;
-  logic                      aw_err;
-  logic                      aw_atom_rd;
-  logic    [    BEATS_W-1:0] aw_rd_beats;
-  logic    [     ADDR_W-1:0] aw_wrap;
-  logic                      aw_take;
+  logic     [ LINE_OFF_W-1:0] aw_size_mask;
+  logic     [    BEATS_W-1:0] aw_beats;
+  logic     [    BYTES_W-1:0] aw_bytes;
+  logic                       aw_wrap_len_ok;
+  logic                       aw_atomic;
+  logic                       aw_amo_code;
+  logic                       aw_amo_shape;
+  logic                       aw_amo;
+  amo_op_e                    aw_amo_op;
+  logic                       aw_err;
+  logic                       aw_atom_rd;
+  logic     [    BEATS_W-1:0] aw_rd_beats;
+  logic     [     ADDR_W-1:0] aw_wrap;
+  logic                       aw_take;
 
   // Beat handling
-  logic    [     ADDR_W-1:0] beat_size_mask;
-  logic    [     ADDR_W-1:0] beat_aligned;
-  logic    [     ADDR_W-1:0] beat_next;
-  logic                      beat_last;
-  logic                      beat_line_end;
-  logic                      beat_can_go;
-  logic                      beat_fire;
-  logic                      beat_merge;
-  logic                      burst_end;
-  logic    [     STRB_W-1:0] lane_low;
-  logic    [     STRB_W-1:0] lane_high;
-  logic    [     STRB_W-1:0] beat_strb;
-  logic    [LINE_STRB_W-1:0] merge_strb;
-  logic                      visit_end;
+  logic     [     ADDR_W-1:0] beat_size_mask;
+  logic     [     ADDR_W-1:0] beat_aligned;
+  logic     [     ADDR_W-1:0] beat_next;
+  logic                       beat_last;
+  logic                       beat_line_end;
+  logic                       beat_can_go;
+  logic                       beat_fire;
+  logic                       beat_merge;
+  logic                       burst_end;
+  logic     [     STRB_W-1:0] lane_low;
+  logic     [     STRB_W-1:0] lane_high;
+  logic     [     STRB_W-1:0] beat_strb;
+  logic     [LINE_STRB_W-1:0] merge_strb;
+  logic                       visit_end;
+  logic     [     HALVES-1:0] half_free;
+  logic     [     HALVES-1:0] half_clear;
 
   // Flit output
-  logic                      first_fire;
-  logic                      second_fire;
-  op_hdr_t                   image_hdr;
-  amo_arg_t                  image_amo_arg;
-  logic                      image_half;
-  logic    [     DATA_W-1:0] image_half_data   [HALVES];
+  logic                       first_fire;
+  logic                       second_fire;
+  op_hdr_t                    image_hdr;
+  amo_arg_t                   image_amo_arg;
+  logic                       image_half;
+  logic     [     DATA_W-1:0] image_half_data  [HALVES];
 
   // Decode the waiting write address
   assign aw_size_mask = LINE_OFF_W'((7'd1 << skid_wgather_aw.size) - 7'd1);
@@ -223,7 +230,7 @@ module frb_ing_wgather
       if (burst_drain_q) begin
         beat_can_go = !(beat_last && burst_atom_rd_q && atom_valid_q);
       end else begin
-        beat_can_go = !image_busy_q || first_fire;
+        beat_can_go = half_free[burst_addr_q[HALF_OFF_W]];
       end
     end
   end
@@ -302,14 +309,31 @@ module frb_ing_wgather
   assign wgather_rsplit_atom_id = atom_id_q;
   assign wgather_rsplit_atom_beats = atom_beats_q;
 
+  // Free each half of the image as its flit leaves. The next visit may
+  // merge into a half in the cycle that half is sent, because the flit
+  // carries the old contents. A visit that waits for its first flit keeps
+  // half 1 even when the visit before it sends its second.
+  assign half_free[0] = !image_busy_q || first_fire;
+  assign half_free[1] = image_busy_q ? (first_fire && image_amo_q) :
+      (!second_valid_q || second_fire);
+  assign half_clear[0] = first_fire;
+  assign half_clear[1] = second_fire || (first_fire && image_amo_q);
+
   // Merge the beat into the line image
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       image_strb_q <= '0;
       image_busy_q <= 1'b0;
-    end else if (beat_merge || first_fire) begin
-      image_strb_q <= (first_fire ? '0 : image_strb_q) | merge_strb;
-      image_busy_q <= visit_end;
+    end else begin
+      for (int h = 0; h < HALVES; h++) begin
+        if (beat_merge || half_clear[h]) begin
+          image_strb_q[h*STRB_W+:STRB_W] <= (half_clear[h] ? '0 : image_strb_q[h*STRB_W+:STRB_W]) |
+              merge_strb[h*STRB_W+:STRB_W];
+        end
+      end
+      if (beat_merge || first_fire) begin
+        image_busy_q <= visit_end;
+      end
     end
   end
 
@@ -321,6 +345,7 @@ module frb_ing_wgather
     end
     if (beat_merge) begin
       image_la_q       <= burst_addr_q[ADDR_W-1:LINE_OFF_W];
+      image_slice_q    <= slice_of(burst_addr_q[ADDR_W-1:LINE_OFF_W]);
       image_entry_q    <= burst_entry_q;
       image_part_q     <= burst_part_q;
       image_amo_q      <= burst_amo_q;
@@ -365,7 +390,17 @@ module frb_ing_wgather
   // An atomic goes alone in the half that holds its operand
   assign image_half = image_amo_q && image_offset_q[LINE_OFF_W-1];
 
-  // Send half 0 from the image, then half 1 from the holding register
+  // Rebuild the header of the second flit, which is always a WRITE
+  always_comb begin
+    second_hdr        = '0;
+    second_hdr.kind   = OP_WRITE;
+    second_hdr.la     = second_la_q;
+    second_hdr.part   = second_part_q;
+    second_hdr.wr_tag = second_entry_q;
+    second_hdr.full   = second_full_q;
+  end
+
+  // Send half 0, then half 1 under the header held at the first flit
   assign wgather_ing_flit_valid = second_valid_q || image_busy_q;
   assign wgather_ing_flit_second = second_valid_q;
   assign second_fire = second_valid_q && ing_wgather_flit_take;
@@ -373,11 +408,11 @@ module frb_ing_wgather
 
   always_comb begin
     if (second_valid_q) begin
-      wgather_ing_flit.hdr  = second_hdr_q;
+      wgather_ing_flit.hdr  = second_hdr;
       wgather_ing_flit.half = 1'b1;
       wgather_ing_flit.last = 1'b1;
-      wgather_ing_flit.data = second_data_q;
-      wgather_ing_flit.strb = second_strb_q;
+      wgather_ing_flit.data = image_half_data[1];
+      wgather_ing_flit.strb = image_strb_q[STRB_W+:STRB_W];
     end else begin
       wgather_ing_flit.hdr  = image_hdr;
       wgather_ing_flit.half = image_half;
@@ -386,6 +421,9 @@ module frb_ing_wgather
       wgather_ing_flit.strb = image_strb_q[image_half*STRB_W+:STRB_W];
     end
   end
+
+  // Keep the slice hash off the crossbar ready path
+  assign wgather_ing_flit_slice = second_valid_q ? second_slice_q : image_slice_q;
 
   // Describe the read visit of an AtomicLoad
   assign wgather_ing_flit_slot = !second_valid_q && image_busy_q && image_amo_q && image_amo_load_q;
@@ -412,9 +450,11 @@ module frb_ing_wgather
 
   always_ff @(posedge clk) begin
     if (first_fire) begin
-      second_hdr_q  <= image_hdr;
-      second_strb_q <= image_strb_q[STRB_W+:STRB_W];
-      second_data_q <= image_half_data[1];
+      second_la_q    <= image_la_q;
+      second_part_q  <= image_part_q;
+      second_entry_q <= image_entry_q;
+      second_full_q  <= &image_strb_q;
+      second_slice_q <= image_slice_q;
     end
   end
 

@@ -43,15 +43,15 @@ module frb_axi_ingress_chk
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
-  logic                     req_fire;
-  logic                     second_due_q;
-  op_hdr_t                  first_hdr_q;
-  logic    [WR_ENTRIES-1:0] entry_open_q;
-  logic                     req_slot;
+  logic                      req_fire;
+  logic                      second_due_q;
+  op_hdr_t                   first_hdr_q;
+  logic     [WR_ENTRIES-1:0] entry_open_q;
+  logic                      req_slot;
   /* verilator lint_off UNUSEDSIGNAL */  // the padding of the argument is not checked
-  amo_arg_t                 req_amo;
+  amo_arg_t                  req_amo;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic    [    STRB_W-1:0] amo_strb;
+  logic     [    STRB_W-1:0] amo_strb;
 
   assign req_fire = ing_xbar_req_valid && xbar_ing_req_ready;
   assign req_amo = amo_arg_t'(ing_xbar_req_flit.hdr.arg);
