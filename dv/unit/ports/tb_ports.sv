@@ -277,6 +277,13 @@ module tb_ports;
   int           atomic_pct;
   int           amo_id_next;
   int           amo_flits;
+  longint       w_first_cycle;
+  longint       w_last_cycle;
+  int           w_beats;
+  longint       r_first_cycle;
+  longint       r_last_cycle;
+  int           r_beats;
+  int           stream_rate;
 
   // Slice model state
   typedef struct {
@@ -385,8 +392,20 @@ module tb_ports;
   function automatic void random_atomic(burst_c b);
     int pick;
     int supported[6] = '{'h10, 'h14, 'h16, 'h20, 'h24, 'h26};
-    int refused[12] = '{'h11, 'h15, 'h17, 'h18, 'h1b, 'h24 | 'h08, 'h2f, 'h30, 'h31, 'h35, 'h3f,
-                        'h12};
+    int refused[12] = '{
+        'h11,
+        'h15,
+        'h17,
+        'h18,
+        'h1b,
+        'h24 | 'h08,
+        'h2f,
+        'h30,
+        'h31,
+        'h35,
+        'h3f,
+        'h12
+    };
     if (chance(75) != 0) begin
       b.atop = supported[$urandom_range(5)];
     end else begin
@@ -496,15 +515,23 @@ module tb_ports;
     // Every performed atomic at every size, in both halves, with lane widths
     // of 8, 16 and 32 bits (partitions 0, 1 and 2)
     begin
-      int atops[6] = '{'h10, 'h14, 'h16, 'h20, 'h24, 'h26};
+      int atops  [6] = '{'h10, 'h14, 'h16, 'h20, 'h24, 'h26};
       int serial;
       serial = 0;
       foreach (atops[i]) begin
         for (int size = 0; size < 4; size++) begin
           for (int part = 0; part < 3; part++) begin
-            add_burst(make_burst(1, 8'(8'hA0 + serial % 64),
-                                 base + 12288 + 64 * serial + 8 * (serial % 8), 0, size, 1,
-                                 atops[i], 0, part));
+            add_burst(make_burst(
+                      1,
+                      8'(8'hA0 + serial % 64),
+                      base + 12288 + 64 * serial + 8 * (serial % 8),
+                      0,
+                      size,
+                      1,
+                      atops[i],
+                      0,
+                      part
+                      ));
             serial++;
           end
         end
@@ -673,6 +700,11 @@ module tb_ports;
       end
       if (!top_ing_ready_en && (ing_axi_aw_ready || ing_axi_w_ready || ing_axi_ar_ready)) begin
         fail("a ready is high before the slices are ready");
+      end
+      if (axi_ing_w_valid && ing_axi_w_ready) begin
+        if (w_beats == 0) w_first_cycle = cycle;
+        w_last_cycle = cycle;
+        w_beats++;
       end
       if (axi_ing_ar_valid && ing_axi_ar_ready) begin
         burst_c b;
@@ -904,17 +936,14 @@ module tb_ports;
         (arg.op != b.amo_op) || (int'(arg.size) != b.size) || (arg.load != b.amo_load) ||
         (int'(arg.offset) != int'(b.addr % 64))) begin
       fail($sformatf(
-           "%s: atomic flit la %0h part %0d tag %0d half %0d last %0d op %0d size %0d load %0d offset %0d",
+           "%s: atomic flit la %0h part %0d tag %0d half %0d last %0d argument %h",
            b.describe(),
            f.hdr.la,
            f.hdr.part,
            f.hdr.wr_tag,
            f.half,
            f.last,
-           arg.op,
-           arg.size,
-           arg.load,
-           arg.offset
+           f.hdr.arg
            ));
     end
     exp_strb = b.visit_strb[v][half*STRB_W+:STRB_W];
@@ -971,7 +1000,12 @@ module tb_ports;
       if (ready_ops.size() > 0) begin
         int   i;
         rsp_t r;
-        i = ready_ops[$urandom_range(ready_ops.size()-1)];
+        // Answer in order when a stream test measures the units' own rate
+        if (test_name.substr(0, 5) == "stream") begin
+          i = ready_ops[0];
+        end else begin
+          i = ready_ops[$urandom_range(ready_ops.size()-1)];
+        end
         r = '0;
         r.dst = SRC_ING0;
         r.resp = slice_ops[i].err ? RESP_SLVERR : RESP_OKAY;
@@ -1022,6 +1056,9 @@ module tb_ports;
         first_rvalid_cycle = cycle;
       end
       if (trk_axi_r_valid && axi_trk_r_ready) begin
+        if (r_beats == 0) r_first_cycle = cycle;
+        r_last_cycle = cycle;
+        r_beats++;
         check_r(trk_axi_r);
       end
     end
@@ -1143,6 +1180,22 @@ module tb_ports;
       add_burst(make_burst(0, 8'd1, 40'h00_1000_0040, 1, 5, 1));
     end else if (test_name == "directed") begin
       directed_list();
+    end else if (test_name == "stream_write") begin
+      for (int i = 0; i < 64; i++) begin
+        add_burst(make_burst(1, 8'(i % 4), 40'h20_0000_0000 + 256 * i, 7, 5, 1));
+      end
+    end else if (test_name == "stream_read") begin
+      for (int i = 0; i < 64; i++) begin
+        add_burst(make_burst(0, 8'(i % 4), 40'h20_0000_0000 + 256 * i, 7, 5, 1));
+      end
+    end else if (test_name == "stream_write_short") begin
+      for (int i = 0; i < 256; i++) begin
+        add_burst(make_burst(1, 8'(i % 4), 40'h20_0000_0000 + 32 * i, 0, 5, 1));
+      end
+    end else if (test_name == "stream_read_short") begin
+      for (int i = 0; i < 256; i++) begin
+        add_burst(make_burst(0, 8'(i % 4), 40'h20_0000_0000 + 32 * i, 0, 5, 1));
+      end
     end else begin
       for (int i = 0; i < num_bursts; i++) begin
         add_burst(random_burst(i));
@@ -1232,13 +1285,22 @@ module tb_ports;
     if (!$value$plusargs("latency=%d", fixed_latency)) fixed_latency = 0;
     if (!$value$plusargs("atomics=%d", atomic_pct)) atomic_pct = 6;
     amo_id_next = 0;
-    amo_flits = 0;
+    amo_flits   = 0;
 
     // Give each partition a lane width; the directed list relies on p mod 3
     for (int p = 0; p < NUM_PARTS; p++) begin
-      regs_ing_part_mode[p].lane_w = lane_w_e'((test_name == "directed") ? p % 3 :
-                                               $urandom_range(2));
+      regs_ing_part_mode[p].lane_w =
+          lane_w_e'((test_name == "directed") ? p % 3 : $urandom_range(2));
       regs_ing_part_mode[p].add_mode = add_mode_e'($urandom_range(2));
+    end
+    w_beats = 0;
+    r_beats = 0;
+    if (test_name.substr(0, 5) == "stream") begin
+      req_stall_pct = 0;
+      resp_stall_pct = 0;
+      rsp_err_pct = 0;
+      max_delay = 0;
+      long_delay_pct = 0;
     end
     if (test_name == "latency") begin
       req_stall_pct = 0;
@@ -1286,6 +1348,24 @@ module tb_ports;
           read_flit_cycle - ar_fire_cycle, first_rvalid_cycle - first_rsp_cycle);
       if (read_flit_cycle - ar_fire_cycle > 2) fail("ingress takes more than its two cycles");
       if (first_rvalid_cycle - first_rsp_cycle > 1) fail("tracker takes more than its one cycle");
+    end
+
+    // Full-width bursts on an idle port move one beat a cycle. A one-beat
+    // write needs two flits and a one-beat read brings two response beats,
+    // so those go at half a beat a cycle.
+    if ((test_name == "stream_write") || (test_name == "stream_write_short")) begin
+      stream_rate = (test_name == "stream_write") ? 100 : 50;
+      $display("tb_ports: %0d W beats in %0d cycles", w_beats, w_last_cycle - w_first_cycle + 1);
+      if (w_beats * 100 * 100 < 95 * stream_rate * (w_last_cycle - w_first_cycle + 1)) begin
+        fail($sformatf("W rate below 0.95 of %0d%% of a beat a cycle", stream_rate));
+      end
+    end
+    if ((test_name == "stream_read") || (test_name == "stream_read_short")) begin
+      stream_rate = (test_name == "stream_read") ? 100 : 50;
+      $display("tb_ports: %0d R beats in %0d cycles", r_beats, r_last_cycle - r_first_cycle + 1);
+      if (r_beats * 100 * 100 < 95 * stream_rate * (r_last_cycle - r_first_cycle + 1)) begin
+        fail($sformatf("R rate below 0.95 of %0d%% of a beat a cycle", stream_rate));
+      end
     end
 
     $display("tb_ports: %0d responses checked, %0d atomics sent to slices, %0d errors, %0d cycles",
