@@ -394,19 +394,53 @@ Ingress and order tracking
 
 An ingress unit splits every AXI burst into line visits. A visit is a run of
 consecutive beats in one line, so a WRAP burst that comes back to its first
-line visits it twice. The unit gathers the W beats of a write visit into one
-line image with 64 strobes, accepts W beats before their AW, and sends each
-visit to its slice as one op. Atomics are decoded and checked here, and a
-refused request gets its error response without reaching a slice.
+line visits it twice. The unit sends each visit to its slice as one op, and it
+works out the visit's slice when the visit is registered, which keeps the
+slice hash off the crossbar's ready path.
 
-Each read visit takes one of 32 read slots. A slot records its ID, beats,
-start offset, size, burst, wrap mask and the slot it waits for, the youngest
-older slot of the same ID. Slices write response beats into the slot's rows of
-a 64 x 256 1R1W data RAM, so a slice never waits for a port's ordering. The R
-side sends beats from the oldest ready slot that waits for nobody, and
-bypasses the RAM when that slot is first in line. Write bursts take one of 16 write entries, which count their visit
+AW and AR each wait in a one-entry buffer whose ready comes from a flop. The
+write burst registers take an AW as the previous burst ends, so only one-beat
+writes and atomics see a gap between bursts, and a one-beat write needs two
+flits anyway. A read burst leaves its buffer with its last visit, and the gap
+before the next costs no R bandwidth, because every READ brings two response
+beats.
+
+W beats pass through a one-beat register into a line image with 64 strobes.
+The register is refilled in the cycle its beat is taken, so ``WREADY``
+follows the image and the crossbar ready in that cycle and the port takes one
+W beat a cycle. One W beat can be taken before its AW. Two visits share the
+image. Once the first flit of a visit has left, the next visit may gather into
+half 0 while half 1 waits for the second flit, whose header is held in a
+register. A half can take a new beat in the cycle its flit leaves, because the
+flit carries the old contents.
+
+Atomics are decoded and checked when the AW is taken, against the lane width
+of the partition in ``AWUSER``. A performed atomic becomes one ATOMIC flit in
+the half that holds its operand, with the strobes of the operand's
+``2^AWSIZE`` bytes whatever ``WSTRB`` holds. An AtomicLoad flit carries the
+read slot on offer, as a READ flit does, and a refused read burst waits while
+it is offered. A refused atomic drains its W beats and gets its SLVERR
+responses without reaching a slice.
+
+Each read visit takes one of 32 read slots. A slot records its ID, remaining
+beats, offset, size, wrap mask, whether it ends its burst, and the slot it
+waits for, the youngest older slot of the same ID. A wrap mask is always
+``2^k - 1`` and is kept as k. Slices write response beats into the slot's
+rows of a 64 x 256 1R1W data RAM, so a slice never waits for a port's
+ordering. The R side sends beats from the oldest ready slot that waits for
+nobody, and bypasses the RAM when that slot is first in line.
+
+R leaves from one register. A beat read from the RAM waits in the RAM's output
+register until the R register is free, because the RAM holds its read data
+until the next read. The R side thus keeps one beat a cycle with one register,
+and ``RREADY`` reaches the beat selection in the same cycle.
+
+Write bursts take one of 16 write entries, which count their visit
 acknowledgements and send B in AW order per ID. An AtomicLoad takes a read slot
-and a write entry, and its R beat carries ``AWID``.
+and a write entry, and its R beat carries ``AWID``. Its slot waits only for
+the half that holds the operand. The slice answers with one beat, which the
+tracker takes both as the slot's data and as the write entry's
+acknowledgement, so B and R of one atomic leave in either order.
 
 The crossbar routes requests combinationally to ``[slice][source]`` channels
 and returns responses to their five destinations round-robin. A tracker's RAM
@@ -639,7 +673,8 @@ from the structures that this document names:
    * - Order trackers, 2 x (32 read slots, 16 write entries, R output
        register)
      - 4,100
-   * - Ingress units, 2 x (line image, AW, AR and W skid buffers)
+   * - Ingress units, 2 x (shared line image, one-entry AW, AR and W
+       buffers)
      - 2,050
    * - Sketch engine, active H3 matrices and sign seeds, epoch control
      - 1,750
@@ -661,10 +696,15 @@ from the structures that this document names:
      - 12,325
 
 The per-slice sketch queues are counted once, in the slice. The estimate is
-about 325 flops a slice over the limit. The candidate cuts are the read-slot
-fields used only when R is sent, which can move into the slot RAM, single-entry
-skid buffers on W, and the active H3 matrices, which can be read from a RAM
-instead of flops.
+about 325 flops a slice over the limit.
+
+``make synth`` gives 1,353 flops for each ingress unit and 2,089 for each
+order tracker. An ingress unit holds more than the table counts, chiefly the
+burst state of both channels, the visit register of the read splitter and
+the held header of the second flit. The candidate cuts left are the read-slot
+fields used only when R is sent, which can move into the slot RAM once the
+first beat of a slot is issued a cycle after its fields are read, and the
+active H3 matrices, which can be read from a RAM instead of flops.
 
 Departures from the first plan
 ==============================
