@@ -68,9 +68,9 @@ are not written yet.
 | Read hit latency, cache idle, AR to first R beat | at most 14 cycles | 11 cycles (`top_hit_latency`) | `make test` |
 | Reset walk, reset to STATUS.INIT_DONE | at most 1,024 cycles | 513 cycles (`top_reset_access`) | `make test` |
 | Fill bandwidth, streaming misses, 100-cycle memory | about 16 GB/s | 12.4 GB/s (`top_fill_bandwidth`, fails) | `make test` |
-| Flops per slice instance, outside macros | under 12,000 | 3,964 | `make synth` |
-| Flops of the whole block divided by four | under 12,000 | 6,733 | `make synth` |
-| Worst setup slack at 400 MHz, slow corner, synthesis layout estimate | not negative | +11.3 ps | `make synth` |
+| Flops per slice instance, outside macros | under 12,000 | 3,965 | `make synth` |
+| Flops of the whole block divided by four | under 12,000 | 5,940 | `make synth` |
+| Worst setup slack at 400 MHz, slow corner, synthesis layout estimate | not negative | +7.3 ps | `make synth` |
 | Line coverage of the RTL | at least 90% | 100.0%, 332 of 332 points (13 points of units not built waived) | `make coverage` |
 | Branch coverage of the RTL | at least 90% | 99.8%, 505 of 506 points (12 points of units not built waived) | `make coverage` |
 | Deliberate test bugs killed | every one of 30, at most two waived | 29 killed, 1 survived and waived (row 13, reason in `dv/mutants/waivers.txt`) | `make mutants` |
@@ -83,13 +83,14 @@ stream are not measured, because those engines are not built.
 
 ## Known issues
 
-- AXI atomics (AWATOP not zero) complete with SLVERR and change nothing, because the atomic unit and coalescing buffer are not built. `top_atomic` fails for this reason.
+- The ingress sends every supported AXI atomic to its slice, but the slices' atomic unit and coalescing buffer are not built. Such an atomic trips the data array's and the order tracker's checkers and is not performed, so `top_atomic` and `top_atomic_unbuilt` fail. Refused atomics still complete with SLVERR and change nothing.
 - The sketch and stash engines are not built, so `dig_tready` and `stash_tready` stay low and their registers answer as unmapped addresses. `top_streams` fails for this reason.
 - Maintenance (clean, invalidate, zero) is not built, and its registers answer as unmapped addresses.
 - The sketch and stash throughput targets and their combined target are not measured, because those engines are not built.
 - `top_fill_bandwidth` fails: fills reach 12.4 GB/s against the required 16 GB/s, because the 256-bit memory read channel caps fills at 12.8 GB/s at 400 MHz.
 - Place and route, the equivalence check of the routed netlist, gate-level simulation and formal proofs have not been run, and their make targets do not exist yet.
-- Timing is known only from the synthesis layout estimate (+11.3 ps, worst path in a slice's tag pipeline), which meets the clock with little margin. Before wide nets are buffered, synthesis reports -479 ps (in a slice's op pool issue logic and in the order tracker's response path); these paths have not been shortened further.
+- Timing is known only from the synthesis layout estimate (+7.3 ps), which meets the clock with little margin. Its worst path runs from an ingress unit's line image through the crossbar ready to `WREADY`, because the one-beat W register is refilled in the cycle its beat is taken. A second W entry (288 flops an ingress) would take that path off the port. Before wide nets are buffered, synthesis reports -502 ps, in the order tracker's beat-issue logic; these paths have not been shortened further.
+- The order tracker leaves a beat read from its slot RAM in the RAM's output register until the R register is free. The macros' simulation models hold read data until the next read, but their Liberty files do not state it, as for the data array below.
 - A hand count of the complete design (coalescing buffer included) gives about 12,300 flops a slice, over the limit of 12,000. It has not been confirmed by synthesis.
 - Design-review findings that need units not built yet have no test: rows 1, 3, 6, 8, 11, 12, A, B, D, E, R1 to R4 and R6 of `doc/design_review.rst`, and the maintenance parts of rows 2, 5 and 10.
 - The data array assumes that a macro's read data stays valid while a fill writes another row of the same macro pair. The simulation models behave so, but the macros' Liberty files do not state it.
