@@ -330,7 +330,11 @@
             combos[{txn.atop, 4'(size), 4'(mode)}] = 1;
           end
           wait_done(group);
-          foreach (group[i]) sent.push_back(group[i]);
+          foreach (group[i]) begin
+            check_amo_shape(group[i], amo_supported(group[i]));
+            if (amo_supported(group[i])) performed++;
+            sent.push_back(group[i]);
+          end
         end
       end
       do_txn(1, line_read(la, part, 3));
@@ -348,11 +352,12 @@
       group.push_back(txn);
     end
     wait_idle();
-    foreach (group[i]) sent.push_back(group[i]);
 
-    foreach (sent[i]) begin
-      check_amo_shape(sent[i], amo_supported(sent[i]));
-      if (amo_supported(sent[i])) performed++;
+    // Check each group's shapes while its partition still has the mode it ran with
+    foreach (group[i]) begin
+      check_amo_shape(group[i], amo_supported(group[i]));
+      if (amo_supported(group[i])) performed++;
+      sent.push_back(group[i]);
     end
     $display("[%0d] %0d atomics, %0d performed, %0d combinations of operation, size and mode",
              now(), sent.size(), performed, combos.num());
