@@ -78,6 +78,10 @@ test_for() {
   fi
   local names
   names=$(grep -v '^[[:space:]]*#' "$list" | awk 'NF >= 4 { print $1 }')
+  # Take the buffer's own random test for the atomic unit
+  case $1 in
+    rtl/frb_atomic_unit.sv) names=$(echo "$names" | grep cb_random || echo "$names") ;;
+  esac
   echo "$names" | grep -m1 rand || echo "$names" | head -1
 }
 
