@@ -534,3 +534,225 @@ int frb_stash_line_check(long long la, const svBitVecVal *low,
   }
   return 1;
 }
+
+/* ------------------------------------------------------------------ */
+/* Maintenance                                                         */
+/* ------------------------------------------------------------------ */
+
+#define MAINT_REG_CMD 0x100
+#define MAINT_REG_START_LO 0x104
+#define MAINT_REG_START_HI 0x108
+#define MAINT_REG_END_LO 0x10c
+#define MAINT_REG_END_HI 0x110
+#define MAINT_REG_STATUS 0x114
+#define MAINT_CMD_FIELDS 0x713u
+#define MAINT_CMD_START 0x80000000u
+#define MAINT_PORT_WRITE 2
+#define MAINT_PORT_CHECK 3
+#define MAINT_MAX_LINES 65536
+
+typedef struct {
+  uint64_t la;
+  int handle;
+} maint_line_t;
+
+static struct {
+  uint32_t cmd;
+  uint32_t start_lo;
+  uint32_t start_hi;
+  uint32_t end_lo;
+  uint32_t end_hi;
+  int busy;
+  int done;
+  int err;
+  int op;
+  int part;
+  int64_t t_start;
+  maint_line_t *lines;
+  int num_lines;
+  int capacity;
+} maint;
+
+static const svBitVecVal maint_full_strb[1] = {0xffffffffu};
+
+void frb_maint_reset(void) {
+  maint.cmd = 0;
+  maint.start_lo = 0;
+  maint.start_hi = 0;
+  maint.end_lo = 0;
+  maint.end_hi = 0;
+  maint.busy = 0;
+  maint.done = 0;
+  maint.err = 0;
+  maint.num_lines = 0;
+}
+
+static uint32_t strobe_merge(uint32_t old, uint32_t value, int strb) {
+  uint32_t keep = 0;
+  int b;
+  for (b = 0; b < 4; b++) {
+    if (!((strb >> b) & 1)) keep |= 0xffu << (8 * b);
+  }
+  return (old & keep) | (value & ~keep);
+}
+
+/* Return 1 for a refused write and 2 for a write that starts a command */
+int frb_maint_reg_write(int addr, int value, int strb, long long t) {
+  uint32_t data;
+  if (maint.busy) return 1;
+  switch (addr) {
+    case MAINT_REG_CMD:
+      data = strobe_merge(maint.cmd, (uint32_t)value, strb);
+      maint.cmd = data & MAINT_CMD_FIELDS;
+      if (data & MAINT_CMD_START) {
+        maint.busy = 1;
+        maint.done = 0;
+        maint.err = 0;
+        maint.op = (int)(maint.cmd & 3);
+        maint.part = (int)((maint.cmd >> 8) & 7);
+        maint.t_start = t;
+        maint.num_lines = 0;
+        return 2;
+      }
+      return 0;
+    case MAINT_REG_START_LO:
+      maint.start_lo = strobe_merge(maint.start_lo, (uint32_t)value, strb) & ~0x3fu;
+      return 0;
+    case MAINT_REG_START_HI:
+      maint.start_hi = strobe_merge(maint.start_hi, (uint32_t)value, strb) & 0xffu;
+      return 0;
+    case MAINT_REG_END_LO:
+      maint.end_lo = strobe_merge(maint.end_lo, (uint32_t)value, strb) & ~0x3fu;
+      return 0;
+    case MAINT_REG_END_HI:
+      maint.end_hi = strobe_merge(maint.end_hi, (uint32_t)value, strb) & 0xffu;
+      return 0;
+    default:
+      return 1;
+  }
+}
+
+int frb_maint_reg_read(int addr) {
+  switch (addr) {
+    case MAINT_REG_CMD: return (int)maint.cmd;
+    case MAINT_REG_START_LO: return (int)maint.start_lo;
+    case MAINT_REG_START_HI: return (int)maint.start_hi;
+    case MAINT_REG_END_LO: return (int)maint.end_lo;
+    case MAINT_REG_END_HI: return (int)maint.end_hi;
+    case MAINT_REG_STATUS: return maint.busy | (maint.done << 1) | (maint.err << 2);
+    default: return 0;
+  }
+}
+
+/* Lines of the range scope: [start, end) in line addresses, empty when end <= start */
+long long frb_maint_first_line(void) {
+  return (long long)((((uint64_t)maint.start_hi << 32) | maint.start_lo) >> 6);
+}
+
+long long frb_maint_range_lines(void) {
+  uint64_t first = (((uint64_t)maint.start_hi << 32) | maint.start_lo) >> 6;
+  uint64_t end = (((uint64_t)maint.end_hi << 32) | maint.end_lo) >> 6;
+  return end > first ? (long long)(end - first) : 0;
+}
+
+static maint_line_t *maint_line_add(uint64_t la) {
+  if (maint.num_lines == maint.capacity) {
+    maint.capacity = maint.capacity ? maint.capacity * 2 : 256;
+    maint.lines = (maint_line_t *)realloc(maint.lines, maint.capacity * sizeof(maint_line_t));
+  }
+  maint.lines[maint.num_lines].la = la;
+  maint.lines[maint.num_lines].handle = -1;
+  return &maint.lines[maint.num_lines++];
+}
+
+/* Open a whole-line write from the maintenance source, issued at the start */
+static int maint_write_open(uint64_t la, const uint8_t *bytes, int64_t t) {
+  svBitVecVal half[BUS_BYTES / 4];
+  int handle = frb_model_wr_begin(MAINT_PORT_WRITE, 0, (long long)(la * LINE_BYTES), 1, 5, 1,
+                                  maint.part, 0, 0);
+  int h;
+  int w;
+  for (h = 0; h < 2; h++) {
+    for (w = 0; w < BUS_BYTES / 4; w++) {
+      const uint8_t *at = bytes + h * BUS_BYTES + 4 * w;
+      half[w] = (uint32_t)at[0] | ((uint32_t)at[1] << 8) | ((uint32_t)at[2] << 16) |
+                ((uint32_t)at[3] << 24);
+    }
+    frb_model_wr_data(handle, h, half, maint_full_strb);
+  }
+  frb_model_wr_issue(handle, t);
+  return handle;
+}
+
+/* Name one line in scope. A ZERO writes a zero line unless the line is
+   missing and the mask of PART is zero, which sets ERR instead. */
+void frb_maint_line(long long la, int resident, int mask) {
+  static const uint8_t zero[LINE_BYTES] = {0};
+  maint_line_t *line;
+  if (!maint.busy) return;
+  if (maint.op == 3 && !resident && (mask & 0xffff) == 0) {
+    maint.err = 1;
+    return;
+  }
+  line = maint_line_add((uint64_t)la);
+  if (maint.op == 3) line->handle = maint_write_open((uint64_t)la, zero, maint.t_start);
+}
+
+/* Compare the memory image of a line with the model's latest value at t */
+int frb_maint_mem_check(long long la, int part, long long t) {
+  svBitVecVal half[BUS_BYTES / 4];
+  int handle = frb_model_rd_begin(MAINT_PORT_CHECK, 0, la * LINE_BYTES, 1, 5, 1, part, 0, t);
+  int errors = 0;
+  int h;
+  for (h = 0; h < 2; h++) {
+    frb_model_mem_read(la, h, half);
+    errors += frb_model_rd_beat(handle, h, half, FRB_RESP_OKAY, t);
+  }
+  frb_model_rd_end(handle);
+  if (errors) {
+    printf("frb_model_streams: memory line %010" PRIx64 " does not hold the latest data\n",
+           (uint64_t)la * LINE_BYTES);
+    fflush(stdout);
+  }
+  return errors;
+}
+
+/* Complete the command at t: check memory for the cleans, replace dropped
+   lines by their memory image and close the zero lines. Return errors. */
+int frb_maint_complete(long long t) {
+  uint8_t image[LINE_BYTES];
+  svBitVecVal half[BUS_BYTES / 4];
+  int errors = 0;
+  int i;
+  int h;
+  int b;
+  if (!maint.busy) return 0;
+  for (i = 0; i < maint.num_lines; i++) {
+    maint_line_t *line = &maint.lines[i];
+    if (maint.op == 0 || maint.op == 2) errors += frb_maint_mem_check((long long)line->la,
+                                                                      maint.part, t) != 0;
+    if (maint.op == 1 || maint.op == 2) {
+      for (h = 0; h < 2; h++) {
+        frb_model_mem_read((long long)line->la, h, half);
+        for (b = 0; b < BUS_BYTES; b++) {
+          image[h * BUS_BYTES + b] = (uint8_t)(half[b / 4] >> (8 * (b % 4)));
+        }
+      }
+      line->handle = maint_write_open(line->la, image, maint.t_start);
+    }
+    if (line->handle >= 0) frb_model_wr_resp(line->handle, FRB_RESP_OKAY, t);
+  }
+  maint.num_lines = 0;
+  maint.busy = 0;
+  maint.done = 1;
+  return errors;
+}
+
+/* A reset drops the command and its open lines */
+void frb_maint_drop(void) {
+  maint.num_lines = 0;
+  frb_maint_reset();
+}
+
+int frb_maint_busy(void) { return maint.busy; }
+int frb_maint_lines(void) { return maint.num_lines; }

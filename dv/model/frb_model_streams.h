@@ -70,6 +70,19 @@ int frb_stash_record_beat(int record, int beat, svBitVecVal *data);
 int frb_stash_line_check(long long la, const svBitVecVal *low,
                          const svBitVecVal *high, int prod_before);
 
+/* Maintenance */
+void frb_maint_reset(void);
+int frb_maint_reg_write(int addr, int value, int strb, long long t);
+int frb_maint_reg_read(int addr);
+long long frb_maint_first_line(void);
+long long frb_maint_range_lines(void);
+void frb_maint_line(long long la, int resident, int mask);
+int frb_maint_mem_check(long long la, int part, long long t);
+int frb_maint_complete(long long t);
+void frb_maint_drop(void);
+int frb_maint_busy(void);
+int frb_maint_lines(void);
+
 #ifdef __cplusplus
 }
 #endif

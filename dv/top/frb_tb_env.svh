@@ -1058,6 +1058,7 @@ class frb_tb_env;
   endtask
 
   `include "frb_tb_stream_tests.svh"
+  `include "frb_tb_maint_tests.svh"
 
   // ------------------------------------------------------------------
   // Run one test by name
@@ -1097,7 +1098,10 @@ class frb_tb_env;
       "top_streams": test_streams();
       default: begin
         run_stream_test(name, stream_test_found);
-        if (!stream_test_found) expect_true(0, $sformatf("no test named %s", name));
+        if (!stream_test_found) run_maint_test(name, maint_test_found);
+        if (!stream_test_found && !maint_test_found) begin
+          expect_true(0, $sformatf("no test named %s", name));
+        end
       end
     endcase
   endtask

@@ -145,6 +145,7 @@ package frb_tb_pkg;
   endfunction
 
   `include "frb_tb_stream_model.svh"
+  `include "frb_tb_maint_model.svh"
   `include "frb_tb_txn.svh"
   `include "frb_tb_axi_manager.svh"
   `include "frb_tb_mem_model.svh"
