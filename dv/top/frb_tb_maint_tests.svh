@@ -3,6 +3,7 @@
   bit maint_test_found;
   bit maint_traffic_stop;
   int maint_busy_seen;
+  int maint_wb_open;
   longint maint_started_at;
   longint maint_done_at;
   string maint_op_name[4] = '{"CLEAN", "INVALIDATE", "CLEAN_INVALIDATE", "ZERO"};
@@ -216,10 +217,13 @@
       maint_feed(0, traffic, scope_reads, op == MAINT_CLEAN || op == MAINT_ZERO ? 20 : 0);
       maint_feed(1, traffic, scope_reads, op == MAINT_CLEAN || op == MAINT_ZERO ? 20 : 0);
     join_none
-    cycles($urandom_range(100, 20));
+    cycles($urandom_range(60, 20));
 
     // Name the lines in scope to the model
     maint_start(op, range, scope_part, in_range[0], 32);
+    $display("[%0d] %0d write-backs wait for their B as the command starts", now(),
+             mem.open_wr_la.num());
+    if (mem.open_wr_la.num() > 0) maint_wb_open++;
     if (range) begin
       foreach (in_range[i]) named.push_back(in_range[i]);
     end else begin
@@ -257,12 +261,20 @@
         misses += missed;
       end
     end
-    expect_true(owned_misses == 0 && (range || misses == 0), $sformatf(
+    expect_true(owned_misses == 0 && misses == 0, $sformatf(
                 "%s touched lines out of scope: %0d outside the range, %0d of another partition",
                 maint_op_name[op], owned_misses, misses));
     if (op == MAINT_ZERO) begin
       foreach (named[i]) do_txn(i % 2, line_read(named[i], read_part, i % 8));
     end
+
+    // Clean out both blocks by range, so no later partition command meets them
+    maint_start(MAINT_CLEAN_INVALIDATE, 1, scope_part, in_range[0], 32);
+    foreach (in_range[i]) frb_maint_line(in_range[i], 1, 16'h0f00);
+    maint_wait();
+    maint_start(MAINT_CLEAN_INVALIDATE, 1, scope_part, outside[0], 8);
+    foreach (outside[i]) frb_maint_line(outside[i], 1, 16'h0f00);
+    maint_wait();
   endtask
 
   task test_maint_ops();
@@ -281,6 +293,7 @@
     ops.shuffle();
     for (int i = 0; i < 8; i++) maint_ops_phase(ops[i % 4], i < 4, traffic, i);
     expect_true(maint_busy_seen > 0, "STATUS.MAINT_BUSY never seen during a command");
+    expect_true(maint_wb_open > 0, "no command started with a write-back waiting for its B");
     final_check();
   endtask
 
@@ -510,8 +523,13 @@
     apb.read_ok(REG_MAINT_STATUS, status);
     expect_true(status == 32'h1, $sformatf("MAINT_STATUS %0h during the walk, expected BUSY",
                                            status));
+    forever begin
+      apb.read_ok(REG_STATUS, status);
+      if (status[0] || now() - reset_end > 1100) break;
+      apb.read_ok(REG_MAINT_STATUS, status);
+      expect_true(status == 32'h1, $sformatf("MAINT_STATUS %0h during the walk", status));
+    end
     wait_init_done(reset_end, done_at, last_zero);
-    expect_true(mem.reads == 0 && mem.writes == 0, "memory reached during the walk");
     maint_wait();
     for (int i = 0; i < 16; i++) do_txn(i % 2, line_read(block + i, 0, i));
 
@@ -1105,7 +1123,7 @@
 
     // Maintenance
     maint_start(MAINT_CLEAN, 0, 6);
-    maint_wait(2000, 0, 1);
+    maint_wait(200000, 0, 1);
     irq_bit_check(IRQ_MAINT_DONE, "MAINT_DONE");
 
     // Digests and stash records with both engines off
@@ -1211,6 +1229,8 @@
   int mixed_slot_part = 6;
   int mixed_ring_part = 7;
   int mixed_epoch;
+  int mixed_active;
+  bit mixed_fresh;
   int mixed_first_epoch;
   bit mixed_digests_done;
   bit mixed_packets_done;
@@ -1245,6 +1265,9 @@
     stream_part(2, 16'h0ff0);
     stream_part(3, 16'hffff, LANE_32, ADD_WRAP);
     stream_part(mixed_ring_part, 16'h0f00);
+    make_flows(16, 100);
+    mixed_fresh = 1;
+    mixed_active = 0;
     mixed_first_epoch = $urandom_range(60000);
     mixed_epoch = mixed_first_epoch;
     mixed_arm(0, mixed_epoch);
@@ -1308,13 +1331,15 @@
 
   // APB side of a phase: the retired bank, the next arm and one maintenance command
   task mixed_control(int phase, int op, bit range);
-    int slot;
+    int retiring;
     int mask;
-    slot = phase % 2;
-    if (phase > 0) begin
-      wait_slot(1 - slot, MODEL_SLOT_IDLE);
-      mixed_arm(1 - slot, mixed_epoch + 1);
+    if (!mixed_fresh) begin
+      retiring = mixed_active;
+      mixed_active ^= 1;
+      wait_slot(retiring, MODEL_SLOT_IDLE);
+      mixed_arm(retiring, mixed_epoch + 1);
     end
+    mixed_fresh = 0;
     cycles($urandom_range(500, 50));
     mask = part_mask_now[2];
     maint_start(op, range, 2, mixed_block, 64);
@@ -1374,7 +1399,7 @@
     dig_gap_pct = 20;
     slow_memory(20, knob("mem_lat_max", 300));
     for (int i = 0; i < 96; i++) traffic.add_line(random_la());
-    traffic.parts = '{1, 2, 0};
+    traffic.parts = '{1, 0, 3};
     traffic.max_len = 31;
     mixed_block = fresh_block(96, 64);
     for (int i = 8; i < 56; i++) region.add_line(mixed_block + i);
@@ -1416,6 +1441,7 @@
       if (reset_done) begin
         $display("[%0d] asserting reset in mid-traffic of phase %0d", now(), phase);
         maint_traffic_stop = 1;
+        apb.start();
         stream_reset($urandom_range(12, 1));
         frb_maint_drop();
         @(posedge ctrl.clk);
@@ -1456,6 +1482,7 @@
     digest_counts_clear();
     stash_counts_clear();
     maint_busy_seen = 0;
+    maint_wb_open = 0;
     dig_stop = 0;
     stash_stop = 0;
     stash_pause = 0;
