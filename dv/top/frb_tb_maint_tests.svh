@@ -4,6 +4,9 @@
   bit maint_traffic_stop;
   int maint_busy_seen;
   int maint_wb_open;
+
+  // Slot clears, retires and ring zeroing also set STATUS.MAINT_BUSY
+  bit maint_other_origins;
   longint maint_started_at;
   longint maint_done_at;
   string maint_op_name[4] = '{"CLEAN", "INVALIDATE", "CLEAN_INVALIDATE", "ZERO"};
@@ -97,8 +100,10 @@
     apb.write_ok(REG_IRQ_STATUS, 32'h1 << IRQ_MAINT_DONE);
     apb.read_ok(REG_IRQ_STATUS, irq_status);
     expect_true(!irq_status[IRQ_MAINT_DONE], "IRQ_STATUS.MAINT_DONE not cleared by W1C");
-    apb.read_ok(REG_STATUS, top_status);
-    expect_true(!top_status[STATUS_MAINT_BUSY_BIT], "STATUS.MAINT_BUSY set after completion");
+    if (!maint_other_origins) begin
+      apb.read_ok(REG_STATUS, top_status);
+      expect_true(!top_status[STATUS_MAINT_BUSY_BIT], "STATUS.MAINT_BUSY set after completion");
+    end
   endtask
 
   // Keep a port busy with traffic until told to stop
@@ -227,8 +232,12 @@
     if (range) begin
       foreach (in_range[i]) named.push_back(in_range[i]);
     end else begin
-      foreach (in_range[i]) if (op != MAINT_ZERO || !evicted[in_range[i]]) named.push_back(in_range[i]);
-      foreach (outside[i]) if (op != MAINT_ZERO || !evicted[outside[i]]) named.push_back(outside[i]);
+      foreach (in_range[i]) begin
+        if (op != MAINT_ZERO || !evicted[in_range[i]]) named.push_back(in_range[i]);
+      end
+      foreach (outside[i]) begin
+        if (op != MAINT_ZERO || !evicted[outside[i]]) named.push_back(outside[i]);
+      end
     end
     foreach (named[i]) frb_maint_line(named[i], !evicted.exists(named[i]) || !evicted[named[i]],
                                       16'h0f00);
@@ -1483,6 +1492,7 @@
     stash_counts_clear();
     maint_busy_seen = 0;
     maint_wb_open = 0;
+    maint_other_origins = name == "top_mixed";
     dig_stop = 0;
     stash_stop = 0;
     stash_pause = 0;
