@@ -580,6 +580,44 @@
   endtask
 
   // ------------------------------------------------------------------
+  // A command over a line whose only copy waits in the write-back buffer
+  // ------------------------------------------------------------------
+
+  task test_maint_wb_wait();
+    longint x;
+    longint y;
+    longint aw_at;
+    longint start;
+    int ops[2] = '{MAINT_CLEAN_INVALIDATE, MAINT_CLEAN};
+    set_part(0, 16'hfffe);
+    set_part(4, 16'h0001);
+    mem.lat_min = 2000;
+    mem.lat_max = 2000;
+    apb.write_ok(REG_IRQ_ENABLE, 32'h1 << IRQ_MAINT_DONE);
+    for (int round = 0; round < 4; round++) begin
+      x = fresh_la(round, 240 + round);
+      y = fresh_la(round, 240 + round);
+      do_txn(0, line_write(x, 4, 1, 1));
+      do_txn(1, line_write(y, 4, 1, 2));
+      start = now();
+      while (mem.writes_of(x) == 0 && now() - start < 1000) @(posedge ctrl.clk);
+      aw_at = now();
+      expect_true(mem.writes_of(x) == 1, "the evicted line was not written back");
+
+      // The B comes 2,000 cycles after the AW; DONE must wait for it
+      maint_start(ops[round % 2], 1, 4, x, 1);
+      frb_maint_line(x, 0, 16'h0001);
+      maint_wait(20000, 1);
+      $display("[%0d] DONE %0d cycles after the write-back's AW", now(), maint_done_at - aw_at);
+      expect_true(maint_done_at - aw_at >= 2000, $sformatf(
+                  "%s completed %0d cycles after the AW, before the write-back's B",
+                  maint_op_name[ops[round % 2]], maint_done_at - aw_at));
+      do_txn(0, line_read(x, 0, 3));
+    end
+    final_check(0);
+  endtask
+
+  // ------------------------------------------------------------------
   // Maintenance meeting a pending line, and a CLEAN in the write-back order
   // ------------------------------------------------------------------
 
@@ -1386,6 +1424,7 @@
   // Check the counters that the model knows at the end of a phase
   task mixed_counters();
     digest_drop_check();
+    expect_reg(UPDATE_DROP_ADDR, 32'(frb_sketch_update_drops()), "CNT_UPDATE_DROP");
     stash_counter_check();
     wait_memory_idle();
     cycles(20);
@@ -1503,6 +1542,7 @@
       "top_maint_reset": test_maint_reset();
       "top_maint_pending": test_maint_pending();
       "top_maint_wb_order": test_maint_wb_order();
+      "top_maint_wb_wait": test_maint_wb_wait();
       "top_maint_mask_narrow": test_maint_mask_narrow();
       "top_regs_map": test_regs_map();
       "top_irq_meet": test_irq_meet();
