@@ -153,6 +153,16 @@
     while (mem.writes - count_before < expected && now() - start < limit) @(posedge ctrl.clk);
   endtask
 
+  // Wait until memory has been idle for a while, so queued write-backs have gone out
+  task wait_memory_quiet(int quiet = 200);
+    int idle_for;
+    idle_for = 0;
+    while (idle_for < quiet) begin
+      @(posedge ctrl.clk);
+      idle_for = mem.idle() ? idle_for + 1 : 0;
+    end
+  endtask
+
   function void slow_memory(int lat_min, int lat_max);
     mem.lat_min = lat_min;
     mem.lat_max = lat_max;
@@ -202,7 +212,7 @@
       for (int j = 0; j < 5; j++) evictors.push_back(conflict_la(in_range[i]));
     end
     write_lines(evictors, evict_part);
-    wait_writes_issued(writes_before, 8);
+    wait_writes_issued(writes_before, 16, 2000);
     foreach (in_range[i]) evicted[in_range[i]] = mem.writes_of(in_range[i]) > 0;
     foreach (outside[i]) evicted[outside[i]] = mem.writes_of(outside[i]) > 0;
     misses = 0;
@@ -340,13 +350,15 @@
       read_missed(lines[i], 2, missed);
       expect_true(!missed, $sformatf("line %09h missed after ZERO allocated it", lines[i]));
     end
-    writes_before = mem.writes;
     foreach (lines[i]) begin
-      evictors.push_back(conflict_la(lines[i]));
-      evictors.push_back(conflict_la(lines[i]));
+      for (int j = 0; j < 6 && mem.writes_of(lines[i]) == 0; j++) begin
+        writes_before = mem.writes;
+        evictors.push_back(conflict_la(lines[i]));
+        do_txn(j % 2, line_write(evictors[$], 2, 1, j));
+        wait_writes_issued(writes_before, 1, 300);
+      end
     end
-    write_lines(evictors, 2);
-    wait_memory_idle();
+    wait_memory_quiet();
     bad = 0;
     foreach (lines[i]) begin
       expect_true(mem.writes_of(lines[i]) > 0, $sformatf(
@@ -678,7 +690,7 @@
       do_txn(1, line_write(x, 4, 1, 2));
       do_txn(1, line_write(y, 4, 1, 3));
       maint_wait();
-      wait_memory_idle();
+      wait_memory_quiet();
       if (mem.writes_of(x) >= 2) two_writes++;
       bad += frb_maint_mem_check(x, 4, now()) != 0;
       do_txn(0, line_read(x, 0, 4));
@@ -722,10 +734,14 @@
     writes_before = mem.writes;
     for (int i = 0; i < 4; i++) added.push_back(fresh_la(1, 33));
     foreach (added[i]) do_txn(0, line_write(added[i], 2, 0, i));
-    wait_memory_idle();
+    wait_writes_issued(writes_before, 4, 2000);
+    wait_memory_quiet();
+    // Four allocations into two full ways evict four dirty lines, at most two of them live
     count = 0;
     foreach (live[i]) count += mem.writes_of(live[i]) > 0;
     expect_true(count <= 2, $sformatf("%0d live lines evicted with two ways allowed", count));
+    foreach (added[i]) count += mem.writes_of(added[i]) > 0;
+    expect_true(count == 4, $sformatf("%0d lines evicted by four allocations", count));
     foreach (others[i]) begin
       expect_true(mem.writes_of(others[i]) == 0, "a line of partition 0 was evicted");
     end
@@ -763,12 +779,12 @@
     writes_before = mem.writes;
     for (int i = 0; i < 2; i++) added.push_back(fresh_la(2, 34));
     foreach (added[i]) do_txn(0, line_write(added[i], 2, 1, i));
-    wait_memory_idle();
+    wait_writes_issued(writes_before, 2, 2000);
+    wait_memory_quiet();
     foreach (live[i]) if (mem.writes_of(live[i]) == 0) named.push_back(live[i]);
-    foreach (added[i]) named.push_back(added[i]);
-    $display("[%0d] %0d of 8 live lines evicted by two allocations", now(),
-             8 + 2 - named.size());
-    expect_true(named.size() >= 8, "more than two live lines evicted by two allocations");
+    foreach (added[i]) if (mem.writes_of(added[i]) == 0) named.push_back(added[i]);
+    $display("[%0d] %0d lines evicted by two allocations", now(), 8 + 2 - named.size());
+    expect_true(named.size() == 8, "two allocations did not evict exactly two lines");
     maint_start(MAINT_ZERO, 0, 2);
     foreach (named[i]) frb_maint_line(named[i], 1, 16'h0300);
     maint_wait();
