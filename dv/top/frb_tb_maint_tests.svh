@@ -1456,7 +1456,9 @@
     int phases;
     int reset_phase;
     bit reset_done;
+    int resets;
     phases = knob("phases", 6);
+    resets = 0;
     reset_phase = $urandom_range(phases - 2, 1);
     dig_stall_limit = 40000;
     stash_gap_pct = 20;
@@ -1502,7 +1504,10 @@
         end
       join
       mem.clear_errors();
+      if (phase == reset_phase && !reset_done) reset_phase++;
       if (reset_done) begin
+        resets++;
+        if (resets < 2) reset_phase = phase + 2;
         $display("[%0d] asserting reset in mid-traffic of phase %0d", now(), phase);
         maint_traffic_stop = 1;
         apb.start();
@@ -1528,6 +1533,7 @@
     end
     prod_follow(frb_stash_issued());
     mixed_counters();
+    expect_true(resets > 0, "no phase was reset in mid-traffic");
     final_check(0);
   endtask
 
