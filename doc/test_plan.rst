@@ -832,44 +832,99 @@ Stash engine
 Maintenance
 -----------
 
+The top-level tests below are written. Until the maintenance controller is
+merged they fail at their first maintenance register access, and
+``dv/known_failures.txt`` lists them. The model of *Fribourg-LLC interface*,
+section Maintenance, is in the stream model (``dv/model/frb_model_streams.c``):
+a ZERO, an INVALIDATE or a CLEAN_INVALIDATE acts on the reference as a
+whole-line write from a separate source, issued when the command starts and
+complete when ``MAINT_STATUS.DONE`` is read, and a CLEAN or CLEAN_INVALIDATE
+compares the memory image of each line in scope with the reference at
+completion.
+
 .. list-table::
    :header-rows: 1
    :widths: 24 38 38
 
-   * - Planned test
+   * - Test
      - Case
      - Expected result
+   * - ``top_maint_ops_1``, ``top_maint_ops_2``
+     - CLEAN, INVALIDATE, CLEAN_INVALIDATE and ZERO by range and by
+       partition beside random traffic from both ports, with dirty lines of
+       the scope evicted just before the start and write responses delayed
+       up to 600 cycles (row B)
+     - Memory holds the latest data of every line in scope for the cleans,
+       dropped lines miss, lines outside the range and lines of other
+       partitions still hit, ZERO lines read zero. ``MAINT_STATUS``,
+       ``STATUS.MAINT_BUSY`` and ``IRQ_STATUS.MAINT_DONE`` follow the
+       command
    * - ``top_maint_wb_wait``
      - A dirty line evicted by a miss waits in the write-back buffer, with
-       its B held, while software runs CLEAN_INVALIDATE over a range that
-       holds it (row B)
-     - ``MAINT_STATUS.DONE`` and ``IRQ_STATUS.MAINT_DONE`` are not set
-       before that write-back has its B, and memory holds the line's data
-       when they are
-   * - ``slice_wb_order_clean``
-     - A CLEAN puts version 1 of a line in one entry, a core writes version
-       2 and a miss evicts it into another, and memory answers the second
-       entry first (row 2)
+       its B held for 2,000 cycles, while CLEAN or CLEAN_INVALIDATE runs
+       over a range that holds it (row B)
+     - ``MAINT_STATUS.DONE`` is not set before that write-back has its B,
+       and memory holds the line's data when it is
+   * - ``top_maint_zero``
+     - ZERO by range over resident and missing lines, then eviction and a
+       read (row 3), ZERO by range with an empty mask, and two empty ranges
+     - No memory read for missing lines, zero lines written back and read
+       back as zero, missing lines unchanged with ``MAINT_STATUS.ERR`` set,
+       empty ranges done at once with ``ERR`` cleared
+   * - ``top_maint_busy``
+     - Register fields, strobes and reserved bits, then writes to every
+       command register during a long CLEAN
+     - Each write refused with PSLVERR and nothing changed, ``DONE``
+       cleared by the next start, ``irq`` follows ``MAINT_DONE``
+   * - ``top_maint_reset``
+     - A ZERO, a slot ARM and a ring enable written during the reset walk
+       (row 10), and a reset in the middle of a CLEAN_INVALIDATE over 1 MiB
+     - The commands wait for the walk and then complete, reset empties the
+       queue and writes nothing back, an APB read in the first cycle after
+       reset and an AXI access in the first cycle after the walk are served
+   * - ``top_maint_pending``
+     - Read miss to A, then INVALIDATE or CLEAN_INVALIDATE of A and two
+       same-ID writes to A before the fill returns (row 5)
+     - Both writes complete in order and a later read agrees with the
+       reference
+   * - ``top_maint_wb_order``
+     - A CLEAN puts version 1 of a line in one write-back entry, a core
+       writes version 2 and a miss evicts it, with write responses in any
+       order (row 2)
      - Memory ends with version 2
+   * - ``top_maint_mask_narrow``
+     - A partition's mask narrowed while it holds lines in the removed ways
+     - The lines keep hitting, allocations use the new ways only, and
+       CLEAN_INVALIDATE and ZERO by partition reach the lines in the removed
+       ways
+   * - ``slice_wb_order_clean``
+     - As ``top_maint_wb_order`` at the slice, with the second entry
+       answered first
+     - Planned
    * - ``slice_maint_pending``
-     - Read miss to A, then CLEAN_INVALIDATE or INVALIDATE of A and two
-       writes to A from one source before the fill returns (row 5, M3)
-     - The maintenance op is cancelled and re-issued, both writes apply in
-       order, a later read returns the second write
-   * - ``top_maint_ops``
-     - CLEAN, INVALIDATE, CLEAN_INVALIDATE and ZERO by partition and by
-       range beside traffic, and a range with end not above start
-     - The guarantees of *Fribourg-LLC interface*, section Maintenance
-       beside traffic, at completion. ZERO leaves lines DIRTY. The empty
-       range completes at once.
-   * - ``top_maint_zero_empty``
-     - ZERO by range over missing lines with an empty mask
-     - Lines unchanged, ``MAINT_STATUS.ERR`` set
-   * - ``top_reset_commands``
-     - A maintenance command, a slot ARM and a ring enable written during the
-       reset walk (row 10), and a reset with commands queued
-     - The commands wait and start when the walk ends, and reset empties the
-       queue
+     - As ``top_maint_pending`` at the slice (row 5, M3)
+     - Planned
+
+Registers, interrupts and mixed traffic
+---------------------------------------
+
+``top_regs_map`` reads every register after reset, reads and writes every
+unmapped address, writes every field with its reserved bits and checks each
+refusal of *Fribourg-LLC interface*, section Register map, including the
+``PART_MASK`` write that would empty an enabled ring's partition, and reports
+the wait states of ``SLOT_DATA``. ``top_irq_events`` raises every
+``IRQ_STATUS`` bit from its event and checks ``irq`` against the enables and
+the W1C clear. ``top_irq_meet`` aims a clearing write of ``FILL_ERR`` at the
+cycle of its event and at the cycles around it, and checks that ``irq`` is
+the OR of the enabled bits. ``top_apb_reset`` reads a register in the first
+cycle after each of three resets and every built register during the walk.
+``top_mixed_1`` to ``_3`` run six phases of reads, writes and atomics on both
+ports, digests with an epoch swap each phase, stash records, one maintenance
+command each phase, register changes between phases, memory errors and up to
+two resets in mid-traffic. Each retired bank is compared with the model.
+``top_irq_meet`` and ``top_apb_reset`` pass today. The others wait for the
+sketch and stash engines, the atomic unit and maintenance and are listed as
+known failures.
 
 Throughput targets
 ------------------

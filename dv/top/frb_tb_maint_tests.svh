@@ -544,6 +544,20 @@
     apb.read_ok(REG_MAINT_STATUS, status);
     expect_true(status == 32'h1, $sformatf("MAINT_STATUS %0h during the walk, expected BUSY",
                                            status));
+
+    // A slot ARM and a ring enable written during the walk wait too
+    slot_program(0, 40'h48_0000_0000, 6, 0, 1);
+    slot_arm(0, 1);
+    apb.write_ok(STASH_BASE_LO_ADDR, 32'h0);
+    apb.write_ok(STASH_BASE_HI_ADDR, 32'h5c);
+    apb.write_ok(STASH_SIZE_ADDR, 32'h3);
+    apb.write_ok(STASH_CTRL_ADDR, 32'h21);
+    frb_stash_enable(40'h5c_0000_0000, 3);
+    apb.read_ok(REG_STATUS, status);
+    $display("[%0d] ZERO, ARM and ring enable written %0d cycles after reset, STATUS %0h", now(),
+             now() - reset_end, status);
+    expect_true(!status[0], "the walk ended before the commands were written");
+    expect_reg(SLOT_STATUS_ADDR, 32'h1, "SLOT_STATUS with an ARM waiting for the walk");
     forever begin
       apb.read_ok(REG_STATUS, status);
       if (status[0] || now() - reset_end > 1100) break;
@@ -551,7 +565,16 @@
       expect_true(status == 32'h1, $sformatf("MAINT_STATUS %0h during the walk", status));
     end
     wait_init_done(reset_end, done_at, last_zero);
+    maint_other_origins = 1;
     maint_wait();
+    maint_other_origins = 0;
+    wait_slot(0, MODEL_SLOT_READY);
+    for (int i = 0; i < 200; i++) begin
+      apb.read_ok(REG_STATUS, status);
+      if (status[STATUS_STASH_READY_BIT]) break;
+      cycles(16);
+    end
+    expect_true(status[STATUS_STASH_READY_BIT], "ring enabled during the walk never became ready");
     for (int i = 0; i < 16; i++) do_txn(i % 2, line_read(block + i, 0, i));
 
     // Reset while a long CLEAN_INVALIDATE runs; the queue empties and nothing is written back
