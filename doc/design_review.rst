@@ -52,8 +52,8 @@ Every named test is run by ``make test``.
      - An entry sends its AW only when no older entry holds the same line.
      - ``slice_wb_order`` and ``top_wb_order``: memory that answers writes
        out of order, one line written, evicted, written and evicted again so
-       that two entries hold it, then read back. The CLEAN variant waits for
-       maintenance and is not yet covered.
+       that two entries hold it, then read back. The CLEAN variant is
+       ``top_maint_wb_order``, which fails until maintenance is merged.
    * - 3
      - ZERO left lines CLEAN. A cleared counter line that no update touched
        is dropped at retire without a write-back, so memory keeps an older
@@ -62,7 +62,8 @@ Every named test is run by ``make test``.
      - high
      - ZERO leaves the line DIRTY, on a hit or a miss, in both scopes.
      - ``dv/top``: epoch with a sparse flow set, untouched counters checked
-       zero in memory after the flush; ZERO, eviction, read. Not yet covered.
+       zero in memory after the flush. ZERO, eviction and read are
+       ``top_maint_zero``, which fails until maintenance is merged.
    * - 4
      - A WRAP read of four 32-byte beats from offset 32 of a 128-byte region
        goes to line A, then B, then A again. One slot per line either
@@ -82,8 +83,8 @@ Every named test is run by ``make test``.
      - A maintenance op that meets a pending line is cancelled and re-issued,
        never parked.
      - ``slice_parked_writes`` and ``slice_pm_m2`` cover the two parked
-       writes of one source. The INVALIDATE itself waits for maintenance and
-       is not yet covered.
+       writes of one source. The INVALIDATE is ``top_maint_pending``, which
+       fails until maintenance is merged.
    * - 6
      - A sketch increment of 17 bits packed into a narrow lane: in a 16-bit
        signed saturating lane +40,000 becomes -25,536, and in an 8-bit
@@ -130,8 +131,9 @@ Every named test is run by ``make test``.
        walk. Commands written meanwhile wait.
      - ``top_reset_access`` and ``slice_first_cycle`` check that nothing is
        accepted or issued before the walk ends and that an access in the
-       first cycle after it is served. The maintenance command and the arm
-       wait for their units and are not yet covered.
+       first cycle after it is served. ``top_maint_reset`` writes a
+       maintenance command, a slot ARM and a ring enable during the walk and
+       fails until those units are merged.
    * - 11
      - Under Zipf 1.1 the hottest flow carries about 10% of digests. Its four
        rows land unevenly on the slices, so the busiest slice holds the
@@ -206,7 +208,9 @@ Every named test is run by ``make test``.
        caused it.
      - ``dv/top``: retire while a conflicting partition evicts bank lines,
        with slow write responses; memory checked at once after
-       ``SLOT_IDLE``. Not yet covered.
+       ``SLOT_IDLE``. Not yet covered. ``top_maint_wb_wait`` and
+       ``top_maint_ops_1`` and ``_2`` check software commands over lines held
+       in the write-back buffer and fail until maintenance is merged.
    * - C
      - After a failed fill the line stayed installed in the tags. When the
        MSHR freed, the next read hit and returned the error beats' data with
