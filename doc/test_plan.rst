@@ -905,6 +905,20 @@ completion.
      - As ``top_maint_pending`` at the slice (row 5, M3)
      - Planned
 
+These tests have not yet run against a maintenance controller. Their checks
+leave the following open:
+
+* No line in the scope of an INVALIDATE or CLEAN_INVALIDATE is accessed while
+  the command runs, because the reference cannot say which memory image a
+  refill after the drop would see.
+* The reference checks bytes, so a read beside a ZERO that mixes zero and old
+  bytes within one line visit would pass.
+* ZERO by partition runs only in the directed tests, where the resident lines
+  of the partition are known. The mixed tests use ZERO by range.
+* ``top_maint_wb_order`` counts on the CLEAN reaching its line within 20
+  cycles of the start. It fails when no round leaves two versions of a line
+  in the write-back buffer, rather than passing without the case.
+
 Registers, interrupts and mixed traffic
 ---------------------------------------
 
