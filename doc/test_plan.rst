@@ -915,7 +915,7 @@ leave the following open:
   bytes within one line visit would pass.
 * ZERO by partition runs only in the directed tests, where the resident lines
   of the partition are known. The mixed tests use ZERO by range.
-* ``top_maint_wb_order`` counts on the CLEAN reaching its line within 20
+* ``top_maint_wb_order`` counts on the CLEAN reaching its line within 40
   cycles of the start. It fails when no round leaves two versions of a line
   in the write-back buffer, rather than passing without the case.
 

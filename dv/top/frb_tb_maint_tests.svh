@@ -709,7 +709,7 @@
       y = fresh_la(round % NUM_SLICES, 220 + round);
       do_txn(0, line_write(x, 4, round % 2, 1));
       maint_start(MAINT_CLEAN, 1, 4, x, 1);
-      cycles(20);
+      cycles(40);
       do_txn(1, line_write(x, 4, 1, 2));
       do_txn(1, line_write(y, 4, 1, 3));
       maint_wait();
