@@ -1061,6 +1061,7 @@ class frb_tb_env;
 
   `include "frb_tb_stream_tests.svh"
   `include "frb_tb_atomic_tests.svh"
+  `include "frb_tb_maint_tests.svh"
 
   // ------------------------------------------------------------------
   // Run one test by name
@@ -1111,7 +1112,10 @@ class frb_tb_env;
       "top_amo_victim_maint": test_amo_victim(1);
       default: begin
         run_stream_test(name, stream_test_found);
-        if (!stream_test_found) expect_true(0, $sformatf("no test named %s", name));
+        if (!stream_test_found) run_maint_test(name, maint_test_found);
+        if (!stream_test_found && !maint_test_found) begin
+          expect_true(0, $sformatf("no test named %s", name));
+        end
       end
     endcase
   endtask
