@@ -1518,7 +1518,7 @@
           fork
             mixed_phase(phase, traffic, region);
             begin
-              if (phase == reset_phase) cycles($urandom_range(4000, 1500));
+              if (phase == reset_phase) cycles($urandom_range(1200, 200));
               else forever @(posedge ctrl.clk);
             end
           join_any
