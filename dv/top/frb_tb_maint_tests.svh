@@ -27,13 +27,25 @@
     if (verdict == 2) maint_started_at = now();
   endtask
 
+  // Name each maintenance register for the messages
+  function string maint_reg_name(logic [APB_ADDR_W-1:0] addr);
+    case (addr)
+      REG_MAINT_CMD: return "MAINT_CMD";
+      REG_MAINT_START_LO: return "MAINT_START_LO";
+      REG_MAINT_START_HI: return "MAINT_START_HI";
+      REG_MAINT_END_LO: return "MAINT_END_LO";
+      REG_MAINT_END_HI: return "MAINT_END_HI";
+      default: return "MAINT_STATUS";
+    endcase
+  endfunction
+
+  // Walk the registers by address; a local array of strings with an
+  // initializer crashed the Verilator build of this task at its return
   task maint_regs_check(string when);
-    logic [APB_ADDR_W-1:0] addrs[6] = '{REG_MAINT_CMD, REG_MAINT_START_LO, REG_MAINT_START_HI,
-                                        REG_MAINT_END_LO, REG_MAINT_END_HI, REG_MAINT_STATUS};
-    string names[6] = '{"MAINT_CMD", "MAINT_START_LO", "MAINT_START_HI", "MAINT_END_LO",
-                        "MAINT_END_HI", "MAINT_STATUS"};
-    foreach (addrs[i]) begin
-      expect_reg(addrs[i], 32'(frb_maint_reg_read(int'(addrs[i]))), {names[i], " ", when});
+    for (int i = 0; i < 6; i++) begin
+      logic [APB_ADDR_W-1:0] addr;
+      addr = REG_MAINT_CMD + APB_ADDR_W'(4 * i);
+      expect_reg(addr, 32'(frb_maint_reg_read(int'(addr))), {maint_reg_name(addr), " ", when});
     end
   endtask
 
