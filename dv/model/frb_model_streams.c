@@ -50,8 +50,12 @@ static struct {
   int enable;
   int epoch;
   int hold_updates;
+  int held;
+  uint64_t held_data;
   long long digest_drops;
   long long update_drops;
+  long long swaps;
+  long long starts;
 } sketch;
 
 static int word_reserved(int word) {
@@ -83,8 +87,12 @@ void frb_sketch_reset(void) {
   sketch.enable = 0;
   sketch.epoch = 0;
   sketch.hold_updates = 0;
+  sketch.held = 0;
+  sketch.held_data = 0;
   sketch.digest_drops = 0;
   sketch.update_drops = 0;
+  sketch.swaps = 0;
+  sketch.starts = 0;
 }
 
 /* Return 1 when the write is refused */
@@ -152,7 +160,14 @@ int frb_sketch_retire(int slot) {
   return 0;
 }
 
-void frb_sketch_set_enable(int on) { sketch.enable = on & 1; }
+/* Clearing ENABLE drops the held digest and counts it */
+void frb_sketch_set_enable(int on) {
+  sketch.enable = on & 1;
+  if (!sketch.enable && sketch.held) {
+    sketch.held = 0;
+    sketch.digest_drops++;
+  }
+}
 
 int frb_sketch_set_epoch(int epoch) {
   if (sketch.enable) return 1;
@@ -164,11 +179,15 @@ int frb_sketch_state(int slot) { return sketch.slot[slot & 1].state; }
 int frb_sketch_next(void) { return sketch.next; }
 int frb_sketch_epoch(void) { return sketch.epoch; }
 
-/* Take the READY and IDLE events seen on the registers; 1 when unexpected */
+static void release_held(void);
+
+/* Take the READY and IDLE events seen on the registers; 1 when unexpected.
+   A held digest's swap runs once slot NEXT is READY. */
 int frb_sketch_slot_ready(int slot) {
   slot_t *entry = &sketch.slot[slot & 1];
   if (entry->state == FRB_SLOT_CLEARING) {
     entry->state = FRB_SLOT_READY;
+    if (sketch.held && (slot & 1) == sketch.next) release_held();
     return 0;
   }
   return entry->state == FRB_SLOT_IDLE || entry->state == FRB_SLOT_RETIRING;
@@ -254,38 +273,80 @@ static void apply_digest(slot_t *slot, uint32_t flow, int bytes) {
   }
 }
 
+static int active_slot(void) {
+  int s;
+  for (s = 0; s < NUM_SLOTS; s++) {
+    if (sketch.slot[s].state == FRB_SLOT_ACTIVE) return s;
+  }
+  return -1;
+}
+
+/* Swap or start in one step, then apply the digest to the new bank */
+static int swap_to_next(uint64_t data) {
+  int active = active_slot();
+  int next = sketch.next;
+  if (active >= 0) sketch.slot[active].state = FRB_SLOT_RETIRING;
+  sketch.slot[next].state = FRB_SLOT_ACTIVE;
+  sketch.next = next ^ 1;
+  sketch.epoch = (int)((data >> 48) & 0xffff);
+  apply_digest(&sketch.slot[next], (uint32_t)data, (int)((data >> 32) & 0xffff));
+  if (active >= 0) {
+    sketch.swaps++;
+    return FRB_DIGEST_SWAPPED;
+  }
+  sketch.starts++;
+  return FRB_DIGEST_STARTED;
+}
+
+static void release_held(void) {
+  sketch.held = 0;
+  (void)swap_to_next(sketch.held_data);
+}
+
 int frb_sketch_digest(long long tdata) {
   uint64_t data = (uint64_t)tdata;
   uint32_t flow = (uint32_t)data;
   int bytes = (int)((data >> 32) & 0xffff);
   int epoch = (int)((data >> 48) & 0xffff);
-  int distance = (epoch - sketch.epoch) & 0xffff;
-  int active = -1;
-  int next = sketch.next;
-  int s;
+  int distance;
+  int active;
+  int next_state;
+
+  /* The port holds every digest behind a held one until the swap has run,
+     and the swap runs only once slot NEXT is READY: a later digest means a
+     clearing slot NEXT has finished */
+  if (sketch.held) {
+    next_state = sketch.slot[sketch.next].state;
+    if (next_state != FRB_SLOT_CLEARING && next_state != FRB_SLOT_READY) {
+      return FRB_DIGEST_OVERTAKE;
+    }
+    sketch.slot[sketch.next].state = FRB_SLOT_READY;
+    release_held();
+  }
+
+  distance = (epoch - sketch.epoch) & 0xffff;
   if (!sketch.enable || distance >= 32768) {
     sketch.digest_drops++;
     return FRB_DIGEST_DROPPED;
   }
-  for (s = 0; s < NUM_SLOTS; s++) {
-    if (sketch.slot[s].state == FRB_SLOT_ACTIVE) active = s;
-  }
+  active = active_slot();
   if (distance == 0 && active >= 0) {
     apply_digest(&sketch.slot[active], flow, bytes);
     return FRB_DIGEST_APPLIED;
   }
 
-  /* A swap or start needs slot NEXT armed; the port takes the digest once it is READY */
-  if (sketch.slot[next].state != FRB_SLOT_CLEARING && sketch.slot[next].state != FRB_SLOT_READY) {
-    return FRB_DIGEST_UNARMED;
+  /* A swap or start takes the digest into the engine and holds it until slot NEXT is READY */
+  if (sketch.slot[sketch.next].state != FRB_SLOT_READY) {
+    sketch.held = 1;
+    sketch.held_data = data;
+    return FRB_DIGEST_HELD;
   }
-  if (active >= 0) sketch.slot[active].state = FRB_SLOT_RETIRING;
-  sketch.slot[next].state = FRB_SLOT_ACTIVE;
-  sketch.next = next ^ 1;
-  sketch.epoch = epoch;
-  apply_digest(&sketch.slot[next], flow, bytes);
-  return active >= 0 ? FRB_DIGEST_SWAPPED : FRB_DIGEST_STARTED;
+  return swap_to_next(data);
 }
+
+int frb_sketch_held(void) { return sketch.held; }
+long long frb_sketch_swaps(void) { return sketch.swaps; }
+long long frb_sketch_starts(void) { return sketch.starts; }
 
 void frb_sketch_hold_updates(int on) { sketch.hold_updates = on; }
 long long frb_sketch_digest_drops(void) { return sketch.digest_drops; }

@@ -23,7 +23,8 @@ extern "C" {
 #define FRB_DIGEST_DROPPED 1
 #define FRB_DIGEST_SWAPPED 2
 #define FRB_DIGEST_STARTED 3
-#define FRB_DIGEST_UNARMED -1
+#define FRB_DIGEST_HELD 4
+#define FRB_DIGEST_OVERTAKE -1
 
 /* Events of a stash beat, as bits of the return value */
 #define FRB_STASH_ACCEPTED 1
@@ -45,6 +46,9 @@ int frb_sketch_epoch(void);
 int frb_sketch_slot_ready(int slot);
 int frb_sketch_slot_idle(int slot);
 int frb_sketch_digest(long long tdata);
+int frb_sketch_held(void);
+long long frb_sketch_swaps(void);
+long long frb_sketch_starts(void);
 void frb_sketch_hold_updates(int on);
 long long frb_sketch_digest_drops(void);
 long long frb_sketch_update_drops(void);

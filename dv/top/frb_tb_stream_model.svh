@@ -26,6 +26,9 @@ import "DPI-C" function int frb_sketch_epoch();
 import "DPI-C" function int frb_sketch_slot_ready(input int slot);
 import "DPI-C" function int frb_sketch_slot_idle(input int slot);
 import "DPI-C" function int frb_sketch_digest(input longint tdata);
+import "DPI-C" function int frb_sketch_held();
+import "DPI-C" function longint frb_sketch_swaps();
+import "DPI-C" function longint frb_sketch_starts();
 import "DPI-C" function void frb_sketch_hold_updates(input int on);
 import "DPI-C" function longint frb_sketch_digest_drops();
 import "DPI-C" function longint frb_sketch_update_drops();
@@ -108,7 +111,8 @@ localparam int MODEL_SLOT_READY = 2;
 localparam int MODEL_SLOT_ACTIVE = 3;
 localparam int MODEL_SLOT_RETIRING = 4;
 localparam int MODEL_DIGEST_DROPPED = 1;
-localparam int MODEL_DIGEST_UNARMED = -1;
+localparam int MODEL_DIGEST_HELD = 4;
+localparam int MODEL_DIGEST_OVERTAKE = -1;
 localparam int MODEL_STASH_DROPPED = 2;
 
 // One epoch of a sketch test

@@ -12,6 +12,9 @@
   longint dig_last;
   longint dig_swaps;
   longint last_swap_at = -100;
+  longint last_held_at = -100;
+  longint model_swaps_seen;
+  longint model_starts_seen;
   bit dig_stop;
   int dig_gap_pct;
   int dig_stall_limit = 5000;
@@ -131,7 +134,7 @@
     reg_write(SLOT_CMD_ADDR, 32'(2 | (slot << 4)), refused, $sformatf("RETIRE of slot %0d", slot));
   endtask
 
-  // Tell the model first, because a held digest may be taken in the cycle of the write
+  // Tell the model first, because a digest may be taken in the cycle of the write
   task sketch_enable(bit on);
     frb_sketch_set_enable(int'(on));
     apb.write_ok(SKETCH_CTRL_ADDR, 32'(on));
@@ -143,6 +146,24 @@
     reg_write(SKETCH_EPOCH_ADDR, 32'(epoch), refused, "SKETCH_EPOCH");
   endtask
 
+  // Count the model's swaps and starts since the last call; the model restarts at reset
+  function bit note_swaps();
+    longint swaps;
+    longint starts;
+    bit any;
+    swaps  = frb_sketch_swaps();
+    starts = frb_sketch_starts();
+    if (swaps < model_swaps_seen || starts < model_starts_seen) begin
+      model_swaps_seen  = 0;
+      model_starts_seen = 0;
+    end
+    any = swaps != model_swaps_seen || starts != model_starts_seen;
+    dig_swaps += swaps - model_swaps_seen;
+    model_swaps_seen  = swaps;
+    model_starts_seen = starts;
+    return any;
+  endfunction
+
   // Compare SLOT_STATUS with the model, taking READY and IDLE as they appear
   task slots_sync();
     logic [APB_DATA_W-1:0] status;
@@ -152,13 +173,26 @@
     int saturated;
     int mismatches;
     apb.read_ok(SLOT_STATUS_ADDR, status);
+
+    // READY first: it runs the swap of a held digest, which moves the other slot too
+    for (int slot = 0; slot < 2; slot++) begin
+      seen = int'(status[4*slot+:3]);
+      if (frb_sketch_state(slot) == MODEL_SLOT_CLEARING && (seen == MODEL_SLOT_READY ||
+          (seen == MODEL_SLOT_ACTIVE && frb_sketch_held()))) begin
+        void'(frb_sketch_slot_ready(slot));
+        $display("[%0d] slot %0d READY", now(), slot);
+
+        // Seen READY, the read may come from before the swap's step
+        if (note_swaps()) begin
+          $display("[%0d] held digest applied to slot %0d", now(), slot);
+          if (seen == MODEL_SLOT_READY) last_swap_at = now();
+        end
+      end
+    end
     for (int slot = 0; slot < 2; slot++) begin
       seen = int'(status[4*slot+:3]);
       model_state = frb_sketch_state(slot);
-      if (model_state == MODEL_SLOT_CLEARING && seen == MODEL_SLOT_READY) begin
-        void'(frb_sketch_slot_ready(slot));
-        $display("[%0d] slot %0d READY", now(), slot);
-      end else if (model_state == MODEL_SLOT_RETIRING && seen == MODEL_SLOT_IDLE) begin
+      if (model_state == MODEL_SLOT_RETIRING && seen == MODEL_SLOT_IDLE) begin
         void'(frb_sketch_slot_idle(slot));
         $display("[%0d] slot %0d IDLE, checking its bank", now(), slot);
         mismatches = frb_sketch_check_bank(slot, counters, saturated);
@@ -177,6 +211,10 @@
     if (now() - last_swap_at > 8) begin
       expect_true(status[8] == frb_sketch_next(), $sformatf(
                   "SLOT_STATUS.NEXT %0d, model has %0d", status[8], frb_sketch_next()));
+    end
+    if (now() - last_swap_at > 8 && now() - last_held_at > 8) begin
+      expect_true(status[9] == frb_sketch_held(), $sformatf(
+                  "SLOT_STATUS.SWAP_WAIT %0d, model holds %0d", status[9], frb_sketch_held()));
     end
   endtask
 
@@ -236,11 +274,12 @@
     dig_last = now();
     dig_taken++;
     if (fate == MODEL_DIGEST_DROPPED) dig_dropped++;
-    if (fate == 2) dig_swaps++;
-    if (fate >= 2) last_swap_at = now();
-    if (fate == MODEL_DIGEST_UNARMED) begin
+    if (note_swaps()) last_swap_at = now();
+    if (fate == MODEL_DIGEST_HELD) last_held_at = now();
+    if (fate == MODEL_DIGEST_OVERTAKE) begin
       errors++;
-      $error("%s: digest %016h taken while slot NEXT was not armed", test_name, data);
+      $error("%s: digest %016h taken while a digest was held for slot NEXT in state %0d",
+             test_name, data, frb_sketch_state(frb_sketch_next()));
     end
   endfunction
 
@@ -439,11 +478,47 @@
     expect_true(status[9] == on, $sformatf("SLOT_STATUS.SWAP_WAIT %0d %s", status[9], what));
   endtask
 
+  // Poll SLOT_STATUS while a digest is held for slot NEXT: SWAP_WAIT reads 1 until the
+  // slot is READY, and the port takes no digest behind the held one meanwhile
+  task watch_swap_wait(int limit, string what);
+    logic [APB_DATA_W-1:0] status;
+    longint held_taken;
+    longint taken_before;
+    longint start;
+    int slot;
+    int state;
+    int reads;
+    held_taken = dig_taken;
+    slot = frb_sketch_next();
+    start = now();
+    reads = 0;
+    status = '0;
+    while (now() - start < limit) begin
+      taken_before = dig_taken;
+      apb.read_ok(SLOT_STATUS_ADDR, status);
+      state = int'(status[4*slot+:3]);
+      reads++;
+      if (state == MODEL_SLOT_IDLE || state == MODEL_SLOT_CLEARING) begin
+        expect_true(status[9], $sformatf(
+                    "SLOT_STATUS.SWAP_WAIT clear with slot %0d in state %0d %s", slot, state,
+                    what));
+      end
+      if (!status[9]) break;
+      expect_true(taken_before == held_taken, $sformatf(
+                  "%0d digests taken behind the held one while SWAP_WAIT read 1 %s",
+                  taken_before - held_taken, what));
+    end
+    expect_true(!status[9], $sformatf("SLOT_STATUS.SWAP_WAIT still 1 after %0d cycles %s",
+                                      limit, what));
+    $display("[%0d] SWAP_WAIT read 1 in %0d of %0d reads %s", now(), reads - 1, reads, what);
+  endtask
+
   task test_sketch_epochs();
     logic [DIG_W-1:0] list[$];
-    logic [APB_DATA_W-1:0] status;
     int epoch;
     longint drops_before;
+    longint taken_before;
+    longint wait_start;
     stream_part(1, 16'h000f, LANE_16, ADD_SSAT);
     stream_part(2, 16'h00f0, LANE_32, ADD_WRAP);
     make_flows(8, 40);
@@ -485,25 +560,26 @@
     digest_drop_check();
     slots_sync();
 
-    // A newer digest waits with slot NEXT not armed
+    // A newer digest is taken and held with slot NEXT not armed; the port holds the rest
     list.delete();
     list.push_back(digest(flow_heavy[0], 500, epoch + 1));
     epoch_digests(epoch + 1, 200, list);
+    taken_before = dig_taken;
     fork
       send_digests(list);
       begin
         cycles(20);
-        expect_held(300, "with slot NEXT not armed");
+        expect_true(dig_taken == taken_before + 1 && frb_sketch_held(), $sformatf(
+                    "%0d digests taken in 20 cycles, expected the one that starts the swap",
+                    dig_taken - taken_before));
+        expect_held(300, "behind a digest held with slot NEXT not armed");
         expect_swap_wait(1, "with slot NEXT not armed");
         slots_sync();
 
         // Arming slot 1 releases the swap once it is READY
         slot_program(1, bank_base(1, 0), 12, 0, 2);
         slot_arm(1, 2);
-        apb.read_ok(SLOT_STATUS_ADDR, status);
-        if (status[6:4] == 3'(MODEL_SLOT_CLEARING)) begin
-          expect_true(status[9], "SLOT_STATUS.SWAP_WAIT clear while slot NEXT clears");
-        end
+        watch_swap_wait(60000, "while slot 1 clears");
         wait_slot(0, MODEL_SLOT_IDLE);
       end
     join
@@ -519,27 +595,48 @@
     list.push_back(digest(flow_light[3], 3, epoch));
     epoch_digests(epoch + 2, 400, list);
     dig_gap_pct = 0;
-    fork
-      send_digests(list);
-      wait_slot(1, MODEL_SLOT_IDLE);
-    join
-    expect_reg(SKETCH_EPOCH_ADDR, 32'(epoch + 2), "SKETCH_EPOCH after the second swap");
-
-    // A waiting digest is taken and dropped when the engine is disabled
-    list.delete();
-    list.push_back(digest(flow_light[4], 9, epoch + 3));
-    drops_before = frb_sketch_digest_drops();
+    taken_before = dig_taken;
     fork
       send_digests(list);
       begin
-        cycles(200);
+        wait_start = now();
+        while (dig_taken == taken_before && now() - wait_start < 2000) @(posedge ctrl.clk);
+        if (frb_sketch_held()) watch_swap_wait(60000, "while slot 0 clears again");
+        wait_slot(1, MODEL_SLOT_IDLE);
+      end
+    join
+    expect_reg(SKETCH_EPOCH_ADDR, 32'(epoch + 2), "SKETCH_EPOCH after the second swap");
+
+    // A held digest is dropped when the engine is disabled; the one behind it is then
+    // taken and dropped too
+    list.delete();
+    list.push_back(digest(flow_light[4], 9, epoch + 3));
+    list.push_back(digest(flow_light[5], 9, epoch + 3));
+    drops_before = frb_sketch_digest_drops();
+    taken_before = dig_taken;
+    fork
+      send_digests(list);
+      begin
+        cycles(20);
+        expect_true(dig_taken == taken_before + 1 && frb_sketch_held(), $sformatf(
+                    "%0d digests taken in 20 cycles with slot 1 IDLE, expected one",
+                    dig_taken - taken_before));
+        expect_held(180, "behind a digest held with slot 1 IDLE");
         expect_swap_wait(1, "with slot 1 IDLE");
+        slots_sync();
+        apb.write_ok(REG_IRQ_STATUS, 32'h1 << DIGEST_DROP_BIT);
         sketch_enable(0);
       end
     join
-    expect_true(frb_sketch_digest_drops() == drops_before + 1 &&
+    expect_true(frb_sketch_digest_drops() == drops_before + 2 && !frb_sketch_held() &&
                     frb_sketch_state(0) == MODEL_SLOT_ACTIVE,
-                "the waiting digest was not taken and dropped on disable");
+                "the held digest was not dropped on disable");
+    expect_true(dig_taken == taken_before + 2, $sformatf(
+                "%0d of 2 digests taken after the disable", dig_taken - taken_before));
+    digest_drop_check();
+    expect_irq_bit(DIGEST_DROP_BIT, "DIGEST_DROP");
+    expect_swap_wait(0, "after the disable");
+    expect_reg(SKETCH_EPOCH_ADDR, 32'(epoch + 2), "SKETCH_EPOCH after the dropped swap");
 
     // Flush slot 0
     slot_retire(0);
@@ -615,7 +712,7 @@
     expect_reg(SKETCH_CTRL_ADDR, 0, "SKETCH_CTRL after reset");
     stream_part(1, 16'h000f, LANE_32, ADD_WRAP);
 
-    // Arm during the walk: the digest waits for the bank, then the epoch runs
+    // Arm during the walk: the first digest is held until the bank is READY, then the epoch runs
     stream_reset(2);
     @(posedge ctrl.clk);
     stream_part(1, 16'h000f, LANE_32, ADD_WRAP);
