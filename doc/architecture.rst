@@ -306,8 +306,11 @@ Data stage and data array
 -------------------------
 
 The data array is 32 pairs of 256x256 single-port macros. A pair is selected
-by ``{way, set[0]}`` and holds 256 lines, one half in each macro at row
-``set >> 1``. Two accesses to different pairs run in the same cycle. The
+by ``{way ^ set[4:1], set[0]}`` and holds 256 lines, one half in each macro at
+row ``set >> 1``. The way is XORed with set bits because a sketch bank or a
+stash ring is zeroed into one way of consecutive sets. With ``{way, set[0]}``
+all its lines would sit in two pairs, and half of the displacement writes would
+hold the next update's read for a cycle. Two accesses to different pairs run in the same cycle. The
 scheduler serves fill beats first and the op in the data stage second, so the
 op waits only when a fill beat holds its pair. A fill beat is a whole half, so
 it is written straight into its macro. A partial write within a half reads the

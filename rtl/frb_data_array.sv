@@ -85,6 +85,14 @@ module frb_data_array
   typedef logic [PAIR_W-1:0] pair_t;
   typedef logic [ROW_W-1:0] row_t;
 
+  // Spread the ways of neighbouring sets over the pairs. A sketch bank or a
+  // ring fills one way of consecutive sets, and with the plain {way, set[0]}
+  // select a displacement write and the next read would meet in one pair half
+  // the time.
+  function automatic pair_t pair_of(input logic [WAY_W-1:0] way, input logic [WAY_W:0] set_low);
+    return {way ^ set_low[WAY_W:1], set_low[0]};
+  endfunction
+
   // Op queue in front of the macros
   logic                  op_valid_d1;
   logic                  op_fire_d1;
@@ -194,12 +202,12 @@ module frb_data_array
   );
 
   // Locate the accesses
-  assign pair_d1   = {op_d1.way, op_d1.set[0]};
+  assign pair_d1   = pair_of(op_d1.way, op_d1.set[WAY_W:0]);
   assign row_d1    = op_d1.set[SET_W-1:1];
   assign read_d1   = op_d1.rd_line;
-  assign pair_d2   = {op_d2_q.way, op_d2_q.set[0]};
+  assign pair_d2   = pair_of(op_d2_q.way, op_d2_q.set[WAY_W:0]);
   assign row_d2    = op_d2_q.set[SET_W-1:1];
-  assign fill_pair = {mshr_da_fill.way, mshr_da_fill.set[0]};
+  assign fill_pair = pair_of(mshr_da_fill.way, mshr_da_fill.set[WAY_W:0]);
   assign fill_row  = mshr_da_fill.set[SET_W-1:1];
 
   // Decode the coalescing buffer work of the data stage
@@ -231,7 +239,7 @@ module frb_data_array
   assign write_ok_d2 = !array_write_d2 || !mshr_da_fill_valid;
   assign op_fire_d2 = op_valid_d2_q && !reread_q && rsp_room_d2 && wbb_ok_d2 && write_ok_d2;
   assign write_d2 = op_fire_d2 && array_write_d2;
-  assign write_pair_d2 = displace_d2 ? {cb_da_d2_way, cb_da_d2_set[0]} : pair_d2;
+  assign write_pair_d2 = displace_d2 ? pair_of(cb_da_d2_way, cb_da_d2_set[WAY_W:0]) : pair_d2;
   assign write_row_d2 = displace_d2 ? cb_da_d2_set[SET_W-1:1] : row_d2;
 
   // A fill beat may write the pair whose read the data stage holds, and the
@@ -250,8 +258,8 @@ module frb_data_array
   end
 
   // Check both candidates for a busy pair before choosing between them
-  assign pair_in = {tp_da_op.way, tp_da_op.set[0]};
-  assign pair_queue = {queue_op.way, queue_op.set[0]};
+  assign pair_in = pair_of(tp_da_op.way, tp_da_op.set[WAY_W:0]);
+  assign pair_queue = pair_of(queue_op.way, queue_op.set[WAY_W:0]);
   assign fill_blocks_in = tp_da_op.rd_line && mshr_da_fill_valid && (fill_pair == pair_in);
   assign fill_blocks_queue = queue_op.rd_line && mshr_da_fill_valid && (fill_pair == pair_queue);
   assign write_blocks_in = tp_da_op.rd_line && array_write_d2 && (write_pair_d2 == pair_in);

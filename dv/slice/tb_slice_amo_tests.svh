@@ -199,10 +199,11 @@ task automatic test_cb_displace();
   for (int round = 0; round < 4; round++) begin
     lines.delete();
     exact_lines(20 + 10 * round, 8, 64'h600 + 64'(round) * 16, 9, lines);
-    // Even rounds put the new line in the pair of the displaced one
+    // Even rounds put the new line in the pair of the displaced one; in one
+    // way, sets that agree in their low five bits share a pair
     other = lines[8];
     if (round % 2 == 0) begin
-      other = make_la(set_of(lines[0]) + 2, 64'h6f0 + 64'(round));
+      other = make_la((set_of(lines[0]) + 32) % SETS, 64'h6f0 + 64'(round));
       exact.add(other);
     end
     for (int i = 0; i < 8; i++) amo(1, lines[i], 6, AMO_ADD, 2, 4 * i, 1'b0, 64'(i + 1), op);
@@ -339,7 +340,7 @@ task automatic test_cb_hot_line();
   exact_lines(46, 8, 64'h910, 8, others);
   set_mode(6, '{add_mode: ADD_WRAP, lane_w: LANE_32});
   set_mask(6, 16'h0100);
-  hot_pair = 2 * 8 + (set % 2);
+  hot_pair = 2 * (8 ^ ((set / 2) % NUM_WAYS)) + (set % 2);
   hot_row = set / 2;
 
   // Bring the line in, then count from its first update
