@@ -187,12 +187,25 @@ from the other sources.
 
 The pool's ready signals come from flops. At each edge the pool grants the
 next cycle's first flit and second flit, round-robin over the sources that
-are valid now, with the free entries and per-source counts as they will stand
-after this cycle. No source's valid therefore reaches another source's ready
-in the same cycle, and the price is one cycle for a source that was idle. The
-grants need not know the next flits, because each kind of flit has its own
-bank. Whenever a source has an open op and another source offers a first
-flit, both are granted and both flits are taken in the same cycle.
+will offer a flit then, with the free entries and per-source counts as they
+will stand after this cycle. No source's valid therefore reaches another
+source's ready in the same cycle. The grants need not know the next flits,
+because each kind of flit has its own bank. Whenever a source has an open op
+and another source offers a first flit, both are granted and both flits are
+taken in the same cycle.
+
+The crossbar gives each channel a hint of whether it will offer a flit next
+cycle. For the ingress units, the sketch engine and maintenance, the hint is
+the valid, because they hold a flit until it is taken, and the price is one
+cycle for a source that was idle. The stash engine sends each line to its own
+slice on one shared channel, so its valid would make the pool of the line it
+has just finished grant it again, and the next line's pool would see it one
+cycle late, giving two beats in three cycles. The engine therefore names the
+slice of next cycle's flit (``stash_xbar_req_hint_slice``), worked out from
+its output register, the crossbar's ready and the stream beat it takes this
+cycle. Only that slice's pool grants the stash channel, and every STASH flit
+is taken in the cycle it is offered when the slice has room. The stash
+checker asserts that the hint names exactly the next cycle's flit.
 
 Every op needs one of the first-flit slots, one a cycle, so the pool accepts
 at most one op a cycle and at most two flits. Two sources that stream
@@ -648,6 +661,11 @@ a flit a cycle, and no stream input reaches a slice in the cycle it arrives.
 Padding beats are made in the same register while ``stash_tready`` is low. A
 dropped record and the cut tail of a long packet are taken at full rate
 without using the register.
+
+Beside the flit, the engine tells the crossbar which slice next cycle's flit
+goes to, as section Op pool and arbitration describes. The first slice of the
+next record is kept in a two-bit register, because the record address step
+would otherwise lie on the path to the op pools' grants.
 
 .. list-table::
    :header-rows: 1

@@ -10,6 +10,7 @@ module frb_op_pool
     input  logic      [NUM_SRC-1:0] xbar_slc_req_valid,
     output logic      [NUM_SRC-1:0] slc_xbar_req_ready,
     input  req_flit_t [NUM_SRC-1:0] xbar_slc_req_flit,
+    input  logic      [NUM_SRC-1:0] xbar_slc_req_hint,
 
     // Reset walk finished in every slice
     input logic top_slc_issue_en,
@@ -299,15 +300,17 @@ module frb_op_pool
     end
   end
 
-  // Offer next cycle's grants to the sources seen this cycle. A first flit
-  // always goes to bank 0 and a second flit to bank 1, whatever their halves,
-  // so both grants can be given without knowing the next flits.
+  // Offer next cycle's grants to the sources that will offer a flit then. A
+  // source's hint is its valid, except for the stash engine, which names the
+  // slice of its next flit. A first flit always goes to bank 0 and a second
+  // flit to bank 1, whatever their halves, so both grants can be given
+  // without knowing the next flits.
   assign free_next = (busy_d != '1);
 
   always_comb begin
     for (int s = 0; s < NUM_SRC; s++) begin
-      cont_cand[s] = top_slc_issue_en && xbar_slc_req_valid[s] && open_valid_d[s];
-      first_cand[s] = top_slc_issue_en && xbar_slc_req_valid[s] && !open_valid_d[s] &&
+      cont_cand[s] = top_slc_issue_en && xbar_slc_req_hint[s] && open_valid_d[s];
+      first_cand[s] = top_slc_issue_en && xbar_slc_req_hint[s] && !open_valid_d[s] &&
           free_next && (count_d[s] < COUNT_W'(SRC_DEPTH));
     end
   end

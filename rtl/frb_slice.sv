@@ -13,6 +13,7 @@ module frb_slice
     input  logic      [NUM_SRC-1:0] xbar_slc_req_valid,
     output logic      [NUM_SRC-1:0] slc_xbar_req_ready,
     input  req_flit_t [NUM_SRC-1:0] xbar_slc_req_flit,
+    input  logic      [NUM_SRC-1:0] xbar_slc_req_hint,
 
     // Responses
     output logic slc_xbar_rsp_valid,
@@ -176,6 +177,7 @@ module frb_slice
       .xbar_slc_req_valid       (xbar_slc_req_valid),
       .slc_xbar_req_ready       (slc_xbar_req_ready),
       .xbar_slc_req_flit        (xbar_slc_req_flit),
+      .xbar_slc_req_hint        (xbar_slc_req_hint),
       .top_slc_issue_en         (top_slc_issue_en),
       .pool_tp_t0_valid         (pool_tp_t0_valid),
       .tp_pool_t0_ready         (tp_pool_t0_ready),

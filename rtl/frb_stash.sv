@@ -19,6 +19,10 @@ module frb_stash
     output logic      [SLICE_W-1:0] stash_xbar_req_slice,
     output req_flit_t               stash_xbar_req_flit,
 
+    // Slice of next cycle's flit, for the op pools' registered grants
+    output logic               stash_xbar_req_hint,
+    output logic [SLICE_W-1:0] stash_xbar_req_hint_slice,
+
     // Line acknowledgements, one per slice, always accepted
     input logic [NUM_SLICES-1:0] slc_stash_rsp_valid,
     /* verilator lint_off UNUSEDSIGNAL */  // an acknowledgement carries only its tags
@@ -119,6 +123,7 @@ module frb_stash
   logic        [    BEAT_W-1:0]            out_beat_q;
   logic        [    BASE_W-1:0]            rec_addr_q;
   logic        [    PART_W-1:0]            rec_part_q;
+  logic        [   SLICE_W-1:0]            next_rec_slice_q;
 
   // Line acknowledgements of the records in flight
   logic        [     TRACK-1:0][LINES-1:0] ack_q;
@@ -150,6 +155,9 @@ module frb_stash
   logic                                    advance;
   logic        [      LA_W-1:0]            out_la;
   logic        [   TRACK_W-1:0]            out_slot;
+  logic                                    out_hold;
+  logic                                    load_line;
+  logic        [   SLICE_W-1:0]            load_rec_slice;
 
   // Register window
   logic        [    WORD_W-1:0]            word;
@@ -277,6 +285,29 @@ module frb_stash
 
   assign stash_xbar_req_valid = out_valid_q;
   assign stash_xbar_req_slice = slice_of(out_la);
+
+  // Name the slice of the flit that the channel will carry next cycle, so
+  // that its op pool grants it on arrival. The line bit enters the slice
+  // hash at bit 0, so a record's second line is in its first line's slice
+  // with bit 0 flipped.
+  assign out_hold = out_valid_q && !out_fire;
+  assign load_line = pad_load ? pkt_beats_q[1] : beat[1];
+  assign load_rec_slice = start ? next_rec_slice_q : slice_of({rec_addr_q, 1'b0});
+
+  assign stash_xbar_req_hint = out_hold || beat_load || pad_load;
+  assign stash_xbar_req_hint_slice = out_hold ? stash_xbar_req_slice :
+      (load_rec_slice ^ SLICE_W'(load_line));
+
+  // Register the first slice of the next record. A record takes at least
+  // four cycles and an enable holds the stream until its zeroing is done, so
+  // the flop is current whenever a record starts.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      next_rec_slice_q <= '0;
+    end else begin
+      next_rec_slice_q <= slice_of({rec_addr_next, 1'b0});
+    end
+  end
 
   // Collect line acknowledgements
   always_comb begin

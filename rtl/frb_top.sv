@@ -193,6 +193,8 @@ module frb_top
   logic                                      xbar_stash_req_ready;
   logic       [   SLICE_W-1:0]               stash_xbar_req_slice;
   req_flit_t                                 stash_xbar_req_flit;
+  logic                                      stash_xbar_req_hint;
+  logic       [   SLICE_W-1:0]               stash_xbar_req_hint_slice;
   logic       [NUM_SLICES-1:0]               skt_xbar_req_valid;
   logic       [NUM_SLICES-1:0]               xbar_skt_req_ready;
   req_flit_t  [NUM_SLICES-1:0]               skt_xbar_req_flit;
@@ -210,6 +212,7 @@ module frb_top
   logic       [NUM_SLICES-1:0][ NUM_SRC-1:0] xbar_slc_req_valid;
   logic       [NUM_SLICES-1:0][ NUM_SRC-1:0] slc_xbar_req_ready;
   req_flit_t  [NUM_SLICES-1:0][ NUM_SRC-1:0] xbar_slc_req_flit;
+  logic       [NUM_SLICES-1:0][ NUM_SRC-1:0] xbar_slc_req_hint;
   logic       [NUM_SLICES-1:0]               slc_xbar_rsp_valid;
   logic       [NUM_SLICES-1:0]               xbar_slc_rsp_ready;
   rsp_t       [NUM_SLICES-1:0]               slc_xbar_rsp;
@@ -465,34 +468,36 @@ module frb_top
 
   // Stash engine
   frb_stash u_stash (
-      .clk                 (clk),
-      .rst_n               (rst_n),
-      .top_stash_en        (top_init_done_q),
-      .stash_tvalid        (stash_tvalid),
-      .stash_tready        (stash_tready),
-      .stash_tdata         (stash_tdata),
-      .stash_tlast         (stash_tlast),
-      .stash_xbar_req_valid(stash_xbar_req_valid),
-      .xbar_stash_req_ready(xbar_stash_req_ready),
-      .stash_xbar_req_slice(stash_xbar_req_slice),
-      .stash_xbar_req_flit (stash_xbar_req_flit),
-      .slc_stash_rsp_valid (xbar_stash_rsp_valid),
-      .slc_stash_rsp       (xbar_stash_rsp),
-      .stash_mnt_cmd_valid (org_mnt_cmd_valid[ORG_STASH]),
-      .mnt_stash_cmd_ready (mnt_org_cmd_ready[ORG_STASH]),
-      .stash_mnt_cmd       (org_mnt_cmd[ORG_STASH]),
-      .mnt_stash_cmd_done  (mnt_org_cmd_done[ORG_STASH]),
-      .regs_stash_acc_valid(regs_stash_acc_valid),
-      .regs_stash_acc      (regs_stash_acc),
-      .stash_regs_acc_ready(stash_regs_acc_ready),
-      .stash_regs_acc_rdata(stash_regs_acc_rdata),
-      .stash_regs_acc_err  (stash_regs_acc_err),
-      .regs_stash_way_mask (regs_slc_way_mask),
-      .stash_regs_ring_en  (stash_regs_ring_en),
-      .stash_regs_ring_part(stash_regs_ring_part),
-      .stash_regs_ready    (stash_regs_ready),
-      .stash_regs_drop     (stash_regs_drop),
-      .stash_regs_malformed(stash_regs_malformed)
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .top_stash_en             (top_init_done_q),
+      .stash_tvalid             (stash_tvalid),
+      .stash_tready             (stash_tready),
+      .stash_tdata              (stash_tdata),
+      .stash_tlast              (stash_tlast),
+      .stash_xbar_req_valid     (stash_xbar_req_valid),
+      .xbar_stash_req_ready     (xbar_stash_req_ready),
+      .stash_xbar_req_slice     (stash_xbar_req_slice),
+      .stash_xbar_req_flit      (stash_xbar_req_flit),
+      .stash_xbar_req_hint      (stash_xbar_req_hint),
+      .stash_xbar_req_hint_slice(stash_xbar_req_hint_slice),
+      .slc_stash_rsp_valid      (xbar_stash_rsp_valid),
+      .slc_stash_rsp            (xbar_stash_rsp),
+      .stash_mnt_cmd_valid      (org_mnt_cmd_valid[ORG_STASH]),
+      .mnt_stash_cmd_ready      (mnt_org_cmd_ready[ORG_STASH]),
+      .stash_mnt_cmd            (org_mnt_cmd[ORG_STASH]),
+      .mnt_stash_cmd_done       (mnt_org_cmd_done[ORG_STASH]),
+      .regs_stash_acc_valid     (regs_stash_acc_valid),
+      .regs_stash_acc           (regs_stash_acc),
+      .stash_regs_acc_ready     (stash_regs_acc_ready),
+      .stash_regs_acc_rdata     (stash_regs_acc_rdata),
+      .stash_regs_acc_err       (stash_regs_acc_err),
+      .regs_stash_way_mask      (regs_slc_way_mask),
+      .stash_regs_ring_en       (stash_regs_ring_en),
+      .stash_regs_ring_part     (stash_regs_ring_part),
+      .stash_regs_ready         (stash_regs_ready),
+      .stash_regs_drop          (stash_regs_drop),
+      .stash_regs_malformed     (stash_regs_malformed)
   );
 
   // Maintenance controller and walkers
@@ -523,36 +528,39 @@ module frb_top
 
   // Crossbar
   frb_xbar u_xbar (
-      .clk                 (clk),
-      .rst_n               (rst_n),
-      .ing_xbar_req_valid  (ing_xbar_req_valid),
-      .xbar_ing_req_ready  (xbar_ing_req_ready),
-      .ing_xbar_req_slice  (ing_xbar_req_slice),
-      .ing_xbar_req_flit   (ing_xbar_req_flit),
-      .stash_xbar_req_valid(stash_xbar_req_valid),
-      .xbar_stash_req_ready(xbar_stash_req_ready),
-      .stash_xbar_req_slice(stash_xbar_req_slice),
-      .stash_xbar_req_flit (stash_xbar_req_flit),
-      .skt_xbar_req_valid  (skt_xbar_req_valid),
-      .xbar_skt_req_ready  (xbar_skt_req_ready),
-      .skt_xbar_req_flit   (skt_xbar_req_flit),
-      .mnt_xbar_req_valid  (mnt_xbar_req_valid),
-      .xbar_mnt_req_ready  (xbar_mnt_req_ready),
-      .mnt_xbar_req_flit   (mnt_xbar_req_flit),
-      .xbar_slc_req_valid  (xbar_slc_req_valid),
-      .slc_xbar_req_ready  (slc_xbar_req_ready),
-      .xbar_slc_req_flit   (xbar_slc_req_flit),
-      .slc_xbar_rsp_valid  (slc_xbar_rsp_valid),
-      .xbar_slc_rsp_ready  (xbar_slc_rsp_ready),
-      .slc_xbar_rsp        (slc_xbar_rsp),
-      .xbar_ing_rsp_valid  (xbar_ing_rsp_valid),
-      .xbar_ing_rsp        (xbar_ing_rsp),
-      .xbar_skt_rsp_valid  (xbar_skt_rsp_valid),
-      .xbar_skt_rsp        (xbar_skt_rsp),
-      .xbar_stash_rsp_valid(xbar_stash_rsp_valid),
-      .xbar_stash_rsp      (xbar_stash_rsp),
-      .xbar_mnt_rsp_valid  (xbar_mnt_rsp_valid),
-      .xbar_mnt_rsp        (xbar_mnt_rsp)
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .ing_xbar_req_valid       (ing_xbar_req_valid),
+      .xbar_ing_req_ready       (xbar_ing_req_ready),
+      .ing_xbar_req_slice       (ing_xbar_req_slice),
+      .ing_xbar_req_flit        (ing_xbar_req_flit),
+      .stash_xbar_req_valid     (stash_xbar_req_valid),
+      .xbar_stash_req_ready     (xbar_stash_req_ready),
+      .stash_xbar_req_slice     (stash_xbar_req_slice),
+      .stash_xbar_req_flit      (stash_xbar_req_flit),
+      .stash_xbar_req_hint      (stash_xbar_req_hint),
+      .stash_xbar_req_hint_slice(stash_xbar_req_hint_slice),
+      .skt_xbar_req_valid       (skt_xbar_req_valid),
+      .xbar_skt_req_ready       (xbar_skt_req_ready),
+      .skt_xbar_req_flit        (skt_xbar_req_flit),
+      .mnt_xbar_req_valid       (mnt_xbar_req_valid),
+      .xbar_mnt_req_ready       (xbar_mnt_req_ready),
+      .mnt_xbar_req_flit        (mnt_xbar_req_flit),
+      .xbar_slc_req_valid       (xbar_slc_req_valid),
+      .slc_xbar_req_ready       (slc_xbar_req_ready),
+      .xbar_slc_req_flit        (xbar_slc_req_flit),
+      .xbar_slc_req_hint        (xbar_slc_req_hint),
+      .slc_xbar_rsp_valid       (slc_xbar_rsp_valid),
+      .xbar_slc_rsp_ready       (xbar_slc_rsp_ready),
+      .slc_xbar_rsp             (slc_xbar_rsp),
+      .xbar_ing_rsp_valid       (xbar_ing_rsp_valid),
+      .xbar_ing_rsp             (xbar_ing_rsp),
+      .xbar_skt_rsp_valid       (xbar_skt_rsp_valid),
+      .xbar_skt_rsp             (xbar_skt_rsp),
+      .xbar_stash_rsp_valid     (xbar_stash_rsp_valid),
+      .xbar_stash_rsp           (xbar_stash_rsp),
+      .xbar_mnt_rsp_valid       (xbar_mnt_rsp_valid),
+      .xbar_mnt_rsp             (xbar_mnt_rsp)
   );
 
   // Slices
@@ -566,6 +574,7 @@ module frb_top
         .xbar_slc_req_valid(xbar_slc_req_valid[i]),
         .slc_xbar_req_ready(slc_xbar_req_ready[i]),
         .xbar_slc_req_flit (xbar_slc_req_flit[i]),
+        .xbar_slc_req_hint (xbar_slc_req_hint[i]),
         .slc_xbar_rsp_valid(slc_xbar_rsp_valid[i]),
         .xbar_slc_rsp_ready(xbar_slc_rsp_ready[i]),
         .slc_xbar_rsp      (slc_xbar_rsp[i]),

@@ -13,10 +13,12 @@ module frb_xbar
     input  req_flit_t [NUM_PORTS-1:0]              ing_xbar_req_flit,
 
     // Stash engine, steered by slice
-    input  logic                 stash_xbar_req_valid,
-    output logic                 xbar_stash_req_ready,
+    input  logic                    stash_xbar_req_valid,
+    output logic                    xbar_stash_req_ready,
     input  logic      [SLICE_W-1:0] stash_xbar_req_slice,
-    input  req_flit_t            stash_xbar_req_flit,
+    input  req_flit_t               stash_xbar_req_flit,
+    input  logic                    stash_xbar_req_hint,
+    input  logic      [SLICE_W-1:0] stash_xbar_req_hint_slice,
 
     // Sketch engine and maintenance walkers, one channel per slice
     input  logic      [NUM_SLICES-1:0] skt_xbar_req_valid,
@@ -30,6 +32,7 @@ module frb_xbar
     output logic      [NUM_SLICES-1:0][NUM_SRC-1:0] xbar_slc_req_valid,
     input  logic      [NUM_SLICES-1:0][NUM_SRC-1:0] slc_xbar_req_ready,
     output req_flit_t [NUM_SLICES-1:0][NUM_SRC-1:0] xbar_slc_req_flit,
+    output logic      [NUM_SLICES-1:0][NUM_SRC-1:0] xbar_slc_req_hint,
     input  logic      [NUM_SLICES-1:0]              slc_xbar_rsp_valid,
     output logic      [NUM_SLICES-1:0]              xbar_slc_rsp_ready,
     input  rsp_t      [NUM_SLICES-1:0]              slc_xbar_rsp,
@@ -47,9 +50,9 @@ module frb_xbar
     output rsp_t [NUM_SLICES-1:0] xbar_mnt_rsp
 );
 
-  logic [NUM_PORTS-1:0][NUM_SLICES-1:0] rsp_request;
-  logic [NUM_PORTS-1:0][NUM_SLICES-1:0] rsp_grant;
-  logic [NUM_SLICES-1:0]                rsp_to_engine;
+  logic [ NUM_PORTS-1:0][NUM_SLICES-1:0] rsp_request;
+  logic [ NUM_PORTS-1:0][NUM_SLICES-1:0] rsp_grant;
+  logic [NUM_SLICES-1:0]                 rsp_to_engine;
 
   // Steer requests to their slice
   always_comb begin
@@ -66,6 +69,16 @@ module frb_xbar
       xbar_slc_req_flit[slice][SRC_SKETCH] = skt_xbar_req_flit[slice];
       xbar_slc_req_valid[slice][SRC_MAINT] = mnt_xbar_req_valid[slice];
       xbar_slc_req_flit[slice][SRC_MAINT] = mnt_xbar_req_flit[slice];
+    end
+  end
+
+  // Tell each slice which channels will offer a flit next cycle; the stash
+  // engine names its next slice, and the other sources' valids serve
+  always_comb begin
+    for (int slice = 0; slice < NUM_SLICES; slice++) begin
+      xbar_slc_req_hint[slice] = xbar_slc_req_valid[slice];
+      xbar_slc_req_hint[slice][SRC_STASH] = stash_xbar_req_hint &&
+          (stash_xbar_req_hint_slice == SLICE_W'(slice));
     end
   end
 

@@ -59,6 +59,7 @@ module tb_slice
       .xbar_slc_req_valid(xbar_slc_req_valid),
       .slc_xbar_req_ready(slc_xbar_req_ready),
       .xbar_slc_req_flit(xbar_slc_req_flit),
+      .xbar_slc_req_hint(xbar_slc_req_valid),
       .slc_xbar_rsp_valid(slc_xbar_rsp_valid),
       .xbar_slc_rsp_ready(xbar_slc_rsp_ready),
       .slc_xbar_rsp(slc_xbar_rsp),

@@ -16,6 +16,8 @@ module frb_stash_chk
     input logic                             xbar_stash_req_ready,
     input logic       [   SLICE_W-1:0]      stash_xbar_req_slice,
     input req_flit_t                        stash_xbar_req_flit,
+    input logic                             stash_xbar_req_hint,
+    input logic       [   SLICE_W-1:0]      stash_xbar_req_hint_slice,
     input logic       [NUM_SLICES-1:0]      slc_stash_rsp_valid,
     input rsp_t       [NUM_SLICES-1:0]      slc_stash_rsp,
     input logic                             stash_mnt_cmd_valid,
@@ -83,6 +85,18 @@ module frb_stash_chk
       (stash_xbar_req_flit.half && $stable(
       stash_xbar_req_flit.hdr
   )));
+
+  // The hint names exactly next cycle's flit and its slice
+  a_hint_next :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    stash_xbar_req_hint |=> !rst_n ||
+      (stash_xbar_req_valid && (stash_xbar_req_slice == $past(
+      stash_xbar_req_hint_slice
+  ))));
+
+  a_no_hint_no_flit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !stash_xbar_req_hint |=> !rst_n || !stash_xbar_req_valid);
 
   // Stream and zeroing
   a_ready_after_walk :
@@ -170,31 +184,33 @@ module frb_stash_chk
 endmodule
 
 bind frb_stash frb_stash_chk u_frb_stash_chk (
-    .clk                 (clk),
-    .rst_n               (rst_n),
-    .top_stash_en        (top_stash_en),
-    .stash_tvalid        (stash_tvalid),
-    .stash_tready        (stash_tready),
-    .stash_tlast         (stash_tlast),
-    .stash_xbar_req_valid(stash_xbar_req_valid),
-    .xbar_stash_req_ready(xbar_stash_req_ready),
-    .stash_xbar_req_slice(stash_xbar_req_slice),
-    .stash_xbar_req_flit (stash_xbar_req_flit),
-    .slc_stash_rsp_valid (slc_stash_rsp_valid),
-    .slc_stash_rsp       (slc_stash_rsp),
-    .stash_mnt_cmd_valid (stash_mnt_cmd_valid),
-    .mnt_stash_cmd_ready (mnt_stash_cmd_ready),
-    .stash_mnt_cmd       (stash_mnt_cmd),
-    .mnt_stash_cmd_done  (mnt_stash_cmd_done),
-    .regs_stash_acc_valid(regs_stash_acc_valid),
-    .stash_regs_acc_ready(stash_regs_acc_ready),
-    .ring_en_q           (ring_en_q),
-    .zero_wait_q         (zero_wait_q),
-    .pad_q               (pad_q),
-    .prod_q              (prod_q),
-    .cons_q              (cons_q),
-    .issued_q            (issued_q),
-    .size_q              (size_q),
-    .ack_q               (ack_q),
-    .in_flight           (in_flight)
+    .clk                      (clk),
+    .rst_n                    (rst_n),
+    .top_stash_en             (top_stash_en),
+    .stash_tvalid             (stash_tvalid),
+    .stash_tready             (stash_tready),
+    .stash_tlast              (stash_tlast),
+    .stash_xbar_req_valid     (stash_xbar_req_valid),
+    .xbar_stash_req_ready     (xbar_stash_req_ready),
+    .stash_xbar_req_slice     (stash_xbar_req_slice),
+    .stash_xbar_req_flit      (stash_xbar_req_flit),
+    .stash_xbar_req_hint      (stash_xbar_req_hint),
+    .stash_xbar_req_hint_slice(stash_xbar_req_hint_slice),
+    .slc_stash_rsp_valid      (slc_stash_rsp_valid),
+    .slc_stash_rsp            (slc_stash_rsp),
+    .stash_mnt_cmd_valid      (stash_mnt_cmd_valid),
+    .mnt_stash_cmd_ready      (mnt_stash_cmd_ready),
+    .stash_mnt_cmd            (stash_mnt_cmd),
+    .mnt_stash_cmd_done       (mnt_stash_cmd_done),
+    .regs_stash_acc_valid     (regs_stash_acc_valid),
+    .stash_regs_acc_ready     (stash_regs_acc_ready),
+    .ring_en_q                (ring_en_q),
+    .zero_wait_q              (zero_wait_q),
+    .pad_q                    (pad_q),
+    .prod_q                   (prod_q),
+    .cons_q                   (cons_q),
+    .issued_q                 (issued_q),
+    .size_q                   (size_q),
+    .ack_q                    (ack_q),
+    .in_flight                (in_flight)
 );

@@ -50,6 +50,7 @@ module tb_op_pool;
       .xbar_slc_req_valid       (req_valid),
       .slc_xbar_req_ready       (req_ready),
       .xbar_slc_req_flit        (req_flit),
+      .xbar_slc_req_hint        (req_valid),
       .top_slc_issue_en         (issue_en),
       .pool_tp_t0_valid         (t0_valid),
       .tp_pool_t0_ready         (t0_ready),

@@ -48,6 +48,9 @@ module tb_stash;
   logic                                      flit_valid;
   logic                                      flit_ready = 0;
   logic       [   SLICE_W-1:0]               flit_slice;
+  // The hint is checked by the bound checker only
+  logic                                      flit_hint;
+  logic       [   SLICE_W-1:0]               flit_hint_slice;
   req_flit_t                                 flit;
   logic       [NUM_SLICES-1:0]               rsp_valid = '0;
   rsp_t       [NUM_SLICES-1:0]               rsp = '0;
@@ -70,34 +73,36 @@ module tb_stash;
   always #CLK_HALF clk = ~clk;
 
   frb_stash u_dut (
-      .clk                 (clk),
-      .rst_n               (rst_n),
-      .top_stash_en        (top_en),
-      .stash_tvalid        (tvalid),
-      .stash_tready        (tready),
-      .stash_tdata         (tdata),
-      .stash_tlast         (tlast),
-      .stash_xbar_req_valid(flit_valid),
-      .xbar_stash_req_ready(flit_ready),
-      .stash_xbar_req_slice(flit_slice),
-      .stash_xbar_req_flit (flit),
-      .slc_stash_rsp_valid (rsp_valid),
-      .slc_stash_rsp       (rsp),
-      .stash_mnt_cmd_valid (cmd_valid),
-      .mnt_stash_cmd_ready (cmd_ready),
-      .stash_mnt_cmd       (cmd),
-      .mnt_stash_cmd_done  (cmd_done),
-      .regs_stash_acc_valid(acc_valid),
-      .regs_stash_acc      (acc),
-      .stash_regs_acc_ready(acc_ready),
-      .stash_regs_acc_rdata(acc_rdata),
-      .stash_regs_acc_err  (acc_err),
-      .regs_stash_way_mask (way_mask),
-      .stash_regs_ring_en  (ring_en),
-      .stash_regs_ring_part(ring_part),
-      .stash_regs_ready    (ring_ready),
-      .stash_regs_drop     (drop_pulse),
-      .stash_regs_malformed(malformed_pulse)
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .top_stash_en             (top_en),
+      .stash_tvalid             (tvalid),
+      .stash_tready             (tready),
+      .stash_tdata              (tdata),
+      .stash_tlast              (tlast),
+      .stash_xbar_req_valid     (flit_valid),
+      .xbar_stash_req_ready     (flit_ready),
+      .stash_xbar_req_slice     (flit_slice),
+      .stash_xbar_req_flit      (flit),
+      .stash_xbar_req_hint      (flit_hint),
+      .stash_xbar_req_hint_slice(flit_hint_slice),
+      .slc_stash_rsp_valid      (rsp_valid),
+      .slc_stash_rsp            (rsp),
+      .stash_mnt_cmd_valid      (cmd_valid),
+      .mnt_stash_cmd_ready      (cmd_ready),
+      .stash_mnt_cmd            (cmd),
+      .mnt_stash_cmd_done       (cmd_done),
+      .regs_stash_acc_valid     (acc_valid),
+      .regs_stash_acc           (acc),
+      .stash_regs_acc_ready     (acc_ready),
+      .stash_regs_acc_rdata     (acc_rdata),
+      .stash_regs_acc_err       (acc_err),
+      .regs_stash_way_mask      (way_mask),
+      .stash_regs_ring_en       (ring_en),
+      .stash_regs_ring_part     (ring_part),
+      .stash_regs_ready         (ring_ready),
+      .stash_regs_drop          (drop_pulse),
+      .stash_regs_malformed     (malformed_pulse)
   );
 
   // ------------------------------------------------------------------
