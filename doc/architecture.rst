@@ -892,10 +892,15 @@ Throughput
 ----------
 
 A slice's tag pipeline takes one op a cycle, and every digest loads the four
-slices equally. On uniform resident counters each update costs one line read
-and one line write in the data array, in one cycle on different pairs. On the
-Zipf 1.1 mix most updates hit the coalescing buffer, so 0.8 updates a cycle
-needs the pipeline to run with few bubbles.
+slices equally. On uniform resident counters each update takes a buffer entry,
+so it costs one line read and one displacement write in the data array. A
+bank of 4,096 counters a row spreads even the Zipf 1.1 mix over 256 lines a
+slice, more than the eight entries cover, so most Zipf updates cost the same.
+The two accesses share a cycle when they fall in different pairs, which the
+pair select of section Data stage and data array makes the common case (a
+bank in one way meets a conflict on about one update in 32). The remaining
+bubbles are those few pair conflicts and the one-cycle grant of a sketch queue
+that ran empty.
 
 The budget is counted in flits at the op pool and in slots at T0. The stash
 stream at one beat a cycle sends each slice one two-flit STASH every eight
@@ -903,7 +908,40 @@ cycles. Beside Zipf updates at 0.8, a slice thus receives 1.05 flits a cycle,
 of which 0.925 are first flits and 0.125 second flits. Because a second flit
 goes into bank 1 in the same cycle as a first flit into bank 0, the pool needs
 0.925 arrival slots a cycle, and T0 issues 0.925 ops a cycle. The ring's
-zeroing at enable keeps STASH ops free of tag writes.
+zeroing at enable keeps STASH ops free of tag writes, and the stash engine's
+hint of section Op pool and arbitration lets a line's first flit be taken in
+the cycle it is offered.
+
+These rates are measured by the ``top_perf_*`` tests of ``make test``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 22 16 16
+
+   * - Case
+     - Test
+     - Target
+     - Measured
+   * - Row updates a cycle per slice, uniform resident counters
+     - ``top_perf_uniform``
+     - 0.45
+     - 0.969
+   * - Row updates a cycle per slice, Zipf 1.1 over 100,000 flows
+     - ``top_perf_zipf``
+     - 0.8
+     - 0.968
+   * - Stash beats a cycle, with no drops
+     - ``top_perf_stash``
+     - 1
+     - 1.000
+   * - Row updates a cycle per slice beside the stash
+     - ``top_perf_stash``
+     - 0.8
+     - 0.824
+   * - Digests a cycle while a dirty bank retires
+     - ``top_perf_swap``
+     - none
+     - 0.738
 
 AXI traffic, read-response waits at the crossbar and maintenance take slots
 from the same budget. During the retire of a fully dirty bank, write-back
@@ -928,10 +966,12 @@ Flops
 -----
 
 The limit is 12,000 flops a slice outside the macros, read both as each slice
-instance and as the whole block divided by four. ``make synth`` reports
-both, and every line of the table below is to be checked against its report,
-which has not yet been produced for the whole block. The estimates are counted
-from the structures that this document names:
+instance and as the whole block divided by four. ``make synth`` reports both.
+On this design it gives 8,537 to 8,542 flops for each slice instance and 12,319
+for the whole block divided by four, which is over the limit, so the synthesis
+check fails. The lines of the table below have not yet been checked one by one
+against the report. The estimates are counted from the structures that this
+document names:
 
 .. list-table::
    :header-rows: 1
