@@ -187,12 +187,25 @@ from the other sources.
 
 The pool's ready signals come from flops. At each edge the pool grants the
 next cycle's first flit and second flit, round-robin over the sources that
-are valid now, with the free entries and per-source counts as they will stand
-after this cycle. No source's valid therefore reaches another source's ready
-in the same cycle, and the price is one cycle for a source that was idle. The
-grants need not know the next flits, because each kind of flit has its own
-bank. Whenever a source has an open op and another source offers a first
-flit, both are granted and both flits are taken in the same cycle.
+will offer a flit then, with the free entries and per-source counts as they
+will stand after this cycle. No source's valid therefore reaches another
+source's ready in the same cycle. The grants need not know the next flits,
+because each kind of flit has its own bank. Whenever a source has an open op
+and another source offers a first flit, both are granted and both flits are
+taken in the same cycle.
+
+The crossbar gives each channel a hint of whether it will offer a flit next
+cycle. For the ingress units, the sketch engine and maintenance, the hint is
+the valid, because they hold a flit until it is taken, and the price is one
+cycle for a source that was idle. The stash engine sends each line to its own
+slice on one shared channel, so its valid would make the pool of the line it
+has just finished grant it again, and the next line's pool would see it one
+cycle late, giving two beats in three cycles. The engine therefore names the
+slice of next cycle's flit (``stash_xbar_req_hint_slice``), worked out from
+its output register, the crossbar's ready and the stream beat it takes this
+cycle. Only that slice's pool grants the stash channel, and every STASH flit
+is taken in the cycle it is offered when the slice has room. The stash
+checker asserts that the hint names exactly the next cycle's flit.
 
 Every op needs one of the first-flit slots, one a cycle, so the pool accepts
 at most one op a cycle and at most two flits. Two sources that stream
@@ -306,8 +319,11 @@ Data stage and data array
 -------------------------
 
 The data array is 32 pairs of 256x256 single-port macros. A pair is selected
-by ``{way, set[0]}`` and holds 256 lines, one half in each macro at row
-``set >> 1``. Two accesses to different pairs run in the same cycle. The
+by ``{way ^ set[4:1], set[0]}`` and holds 256 lines, one half in each macro at
+row ``set >> 1``. The way is XORed with set bits because a sketch bank or a
+stash ring is zeroed into one way of consecutive sets. With ``{way, set[0]}``
+all its lines would sit in two pairs, and half of the displacement writes would
+hold the next update's read for a cycle. Two accesses to different pairs run in the same cycle. The
 scheduler serves fill beats first and the op in the data stage second, so the
 op waits only when a fill beat holds its pair. A fill beat is a whole half, so
 it is written straight into its macro. A partial write within a half reads the
@@ -680,6 +696,11 @@ Padding beats are made in the same register while ``stash_tready`` is low. A
 dropped record and the cut tail of a long packet are taken at full rate
 without using the register.
 
+Beside the flit, the engine tells the crossbar which slice next cycle's flit
+goes to, as section Op pool and arbitration describes. The first slice of the
+next record is kept in a two-bit register, because the record address step
+would otherwise lie on the path to the op pools' grants.
+
 .. list-table::
    :header-rows: 1
    :widths: 30 70
@@ -905,10 +926,15 @@ Throughput
 ----------
 
 A slice's tag pipeline takes one op a cycle, and every digest loads the four
-slices equally. On uniform resident counters each update costs one line read
-and one line write in the data array, in one cycle on different pairs. On the
-Zipf 1.1 mix most updates hit the coalescing buffer, so 0.8 updates a cycle
-needs the pipeline to run with few bubbles.
+slices equally. On uniform resident counters each update takes a buffer entry,
+so it costs one line read and one displacement write in the data array. A
+bank of 4,096 counters a row spreads even the Zipf 1.1 mix over 256 lines a
+slice, more than the eight entries cover, so most Zipf updates cost the same.
+The two accesses share a cycle when they fall in different pairs, which the
+pair select of section Data stage and data array makes the common case (a
+bank in one way meets a conflict on about one update in 32). The remaining
+bubbles are those few pair conflicts and the one-cycle grant of a sketch queue
+that ran empty.
 
 The budget is counted in flits at the op pool and in slots at T0. The stash
 stream at one beat a cycle sends each slice one two-flit STASH every eight
@@ -916,7 +942,40 @@ cycles. Beside Zipf updates at 0.8, a slice thus receives 1.05 flits a cycle,
 of which 0.925 are first flits and 0.125 second flits. Because a second flit
 goes into bank 1 in the same cycle as a first flit into bank 0, the pool needs
 0.925 arrival slots a cycle, and T0 issues 0.925 ops a cycle. The ring's
-zeroing at enable keeps STASH ops free of tag writes.
+zeroing at enable keeps STASH ops free of tag writes, and the stash engine's
+hint of section Op pool and arbitration lets a line's first flit be taken in
+the cycle it is offered.
+
+These rates are measured by the ``top_perf_*`` tests of ``make test``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 22 16 16
+
+   * - Case
+     - Test
+     - Target
+     - Measured
+   * - Row updates a cycle per slice, uniform resident counters
+     - ``top_perf_uniform``
+     - 0.45
+     - 0.969
+   * - Row updates a cycle per slice, Zipf 1.1 over 100,000 flows
+     - ``top_perf_zipf``
+     - 0.8
+     - 0.968
+   * - Stash beats a cycle, with no drops
+     - ``top_perf_stash``
+     - 1
+     - 1.000
+   * - Row updates a cycle per slice beside the stash
+     - ``top_perf_stash``
+     - 0.8
+     - 0.824
+   * - Digests a cycle while a dirty bank retires
+     - ``top_perf_swap``
+     - none
+     - 0.738
 
 AXI traffic, read-response waits at the crossbar and maintenance take slots
 from the same budget. During the retire of a fully dirty bank, write-back
@@ -941,10 +1000,12 @@ Flops
 -----
 
 The limit is 12,000 flops a slice outside the macros, read both as each slice
-instance and as the whole block divided by four. ``make synth`` reports
-both, and every line of the table below is to be checked against its report,
-which has not yet been produced for the whole block. The estimates are counted
-from the structures that this document names:
+instance and as the whole block divided by four. ``make synth`` reports both.
+On this design it gives 8,537 to 8,542 flops for each slice instance and 12,319
+for the whole block divided by four, which is over the limit, so the synthesis
+check fails. The lines of the table below have not yet been checked one by one
+against the report. The estimates are counted from the structures that this
+document names:
 
 .. list-table::
    :header-rows: 1
