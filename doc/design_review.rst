@@ -11,14 +11,16 @@ table keeps every finding with its fix and the test or run that covers it.
 A third pass took the design's departures from its first plan and worked cases
 through them against *Fribourg-LLC interface* and *Fribourg-LLC
 architecture*, on paper, without simulation or synthesis. It found seven more faults,
-listed as R1 to R7. Several of their fixes land with units that are still to
-be written (the stash engine, the coalescing buffer and maintenance), and the
-rows say which.
+listed as R1 to R7. Several of their fixes landed with units that were written
+after the review (the stash engine, the coalescing buffer and maintenance),
+and the rows say which. Every unit is now built.
 *Fribourg-LLC architecture* describes the design with all fixes applied.
 
-A row marked "not yet covered" names the test that is meant to cover it, which
-does not exist yet, mostly because the unit it needs (the coalescing buffer,
-the atomic unit, the sketch and stash engines or maintenance) is not built.
+The "Covered by" column names the tests that exercise each failing case and
+says in one sentence what they check. Figures are from the last full run of
+``make test``, in the simulator and in Verilator, where every named test passed
+except ``top_fill_bandwidth`` (row 15). Where a part of a case is marked "not
+yet covered", no test exercises that part, and the row says why.
 ``dv/top`` is the top-level testbench and ``dv/slice`` the slice testbench.
 Every named test is run by ``make test``.
 
@@ -41,22 +43,30 @@ Every named test is run by ``make test``.
      - The displacing op writes Y back in its own data stage, before any
        younger op gets there, in the same cycle as its read of P unless both
        use one macro pair. The T2-to-T1 bypass carries the buffer change.
-     - ``slice_cb_displace``: buffer full, update to a new line followed at
-       once by a READ, an ATOMIC and a CLEAN_INVALIDATE of the displaced
-       line, with the new line in the displaced line's macro pair and in
-       another. ``slice_cb_random_*``: random atomics over more lines than
-       the buffer holds. The buffer checker asserts that no op reads a line
-       from the macros while a dirty entry holds it.
+     - ``slice_cb_displace``: with the buffer full, an update to a new line is
+       followed at once by a READ, an ATOMIC and a CLEAN_INVALIDATE of the
+       displaced line, with the new line in the displaced line's macro pair in
+       two rounds and in another pair in two. ``slice_cb_random`` and its
+       ``_err``, ``_reset`` and ``_press`` runs send random atomics, sketch
+       updates and cleans over more lines than the buffer holds, against the
+       reference. ``top_amo_displace`` and ``top_amo_displace_maint`` aim a
+       displacement at eight lines in turn, with an AtomicLoad and a read of
+       the line right behind it, and the second also a CLEAN_INVALIDATE after
+       which the line must miss. The buffer checker asserts that no op reads a
+       line from the macros while a dirty entry holds it.
    * - 2
      - A CLEAN puts version 1 of line X in write-back entry 0. A core writes
        version 2 and a miss evicts X into entry 1. Memory finishes entry 1
        first, and ends with version 1.
      - high
      - An entry sends its AW only when no older entry holds the same line.
-     - ``slice_wb_order`` and ``top_wb_order``: memory that answers writes
-       out of order, one line written, evicted, written and evicted again so
-       that two entries hold it, then read back. The CLEAN variant is
-       ``top_maint_wb_order``, which fails until maintenance is merged.
+     - ``slice_wb_order`` and ``top_wb_order``: memory that answers writes out
+       of order, one line written, evicted, written and evicted again so that
+       two entries hold it, then read back. ``top_maint_wb_order`` is the CLEAN
+       variant: in 12 rounds a CLEAN puts version 1 in the write-back buffer
+       and a miss evicts version 2 behind it, and memory must end with version
+       2. It fails when no round leaves two write-backs of one line; in the
+       last run all 12 did.
    * - 3
      - ZERO left lines CLEAN. A cleared counter line that no update touched
        is dropped at retire without a write-back, so memory keeps an older
@@ -64,9 +74,13 @@ Every named test is run by ``make test``.
        old counts.
      - high
      - ZERO leaves the line DIRTY, on a hit or a miss, in both scopes.
-     - ``dv/top``: epoch with a sparse flow set, untouched counters checked
-       zero in memory after the flush. ZERO, eviction and read are
-       ``top_maint_zero``, which fails until maintenance is merged.
+     - ``top_maint_zero``: ZERO by range over eight dirty resident and eight
+       missing lines reads no memory, every line then hits, and each line
+       evicted afterwards is written back and reads zero in memory.
+       ``top_sketch_zero``: two sparse epochs on one bank range, the second
+       reusing it through the other slot, with every bank line evicted in
+       mid-epoch. After each retire every counter of the bank, touched or not,
+       is compared in memory with the model.
    * - 4
      - A WRAP read of four 32-byte beats from offset 32 of a 128-byte region
        goes to line A, then B, then A again. One slot per line either
@@ -76,8 +90,7 @@ Every named test is run by ``make test``.
        line, each with its own op and slot.
      - ``top_wrap_revisit`` (WRAP bursts that return to their first line),
        ``ports_directed`` and the random tests ``top_random_*`` and
-       ``ports_random`` (every burst type, length and size against the
-       model).
+       ``ports_random`` (every burst type, length and size against the model).
    * - 5
      - An INVALIDATE parks on a pending line ahead of an ATOMIC. At replay it
        drops the line and the ATOMIC misses: a second MSHR for one line, a
@@ -85,9 +98,12 @@ Every named test is run by ``make test``.
      - high
      - A maintenance op that meets a pending line is cancelled and re-issued,
        never parked.
-     - ``slice_parked_writes`` and ``slice_pm_m2`` cover the two parked
-       writes of one source. The INVALIDATE is ``top_maint_pending``, which
-       fails until maintenance is merged.
+     - ``slice_parked_writes`` and ``slice_pm_m2`` cover the two parked writes
+       of one source. ``top_maint_pending``: in eight rounds a read miss waits
+       300 cycles for its fill while an INVALIDATE or a CLEAN_INVALIDATE of the
+       line runs and two writes of one ID reach it. Both writes must answer
+       OKAY, the command must complete, and later reads of the line are checked
+       against the model.
    * - 6
      - A sketch increment of 17 bits packed into a narrow lane: in a 16-bit
        signed saturating lane +40,000 becomes -25,536, and in an 8-bit
@@ -95,8 +111,13 @@ Every named test is run by ``make test``.
      - medium
      - Superseded by row A: the whole increment is added at full precision
        and only the sum is saturated or wrapped.
-     - ``dv/top``: sketch updates with large byte counts in every lane mode,
-       next to a lane still counting. Not yet covered.
+     - ``top_sketch_flush_1`` to ``_3``: epochs in all nine lane modes between
+       them, count-min and count-sketch, with increments of 30,000 to 65,535
+       bytes beside increments of 0 to 9 in the same banks. After each retire
+       every counter is compared in memory with the model.
+       ``slice_amo_examples`` checks 0 + 1,500 in 8-bit unsigned saturating and
+       wrapping lanes (255 and 220), and ``slice_sketch_lanes`` mixed-sign
+       increments in every lane mode.
    * - 7
      - A miss sends its read at once while its dirty victim waits behind fill
        beats for a data-array read. A short-latency fill overwrites the
@@ -114,9 +135,12 @@ Every named test is run by ``make test``.
      - medium
      - A consumer write outside the range from the current consumer pointer
        to the producer pointer is refused with PSLVERR.
-     - ``stash_cons`` in ``dv/unit/stash``: stale, future and wrapped
-       consumer values refused, then the ring filled. The top-level test
-       waits for the engine to be connected.
+     - ``stash_cons`` in ``dv/unit/stash``: stale, future and wrapped consumer
+       values refused, then the ring filled. ``top_stash_cons``: on a ring of
+       four records, the stale values 0xFFFF and 1 and the future values 5,
+       0x8002 and 7 are refused with PSLVERR, then the ring is filled again:
+       two records fit, two are dropped, and the unread records read back
+       intact.
    * - 9
      - Two back-to-back misses in one set of a two-way partition, one way
        already pending, both choose the free way, because T1 does not see
@@ -124,9 +148,8 @@ Every named test is run by ``make test``.
      - medium
      - The T2-to-T1 bypass also carries the newly pending way, and T2
        re-checks pending ways against the live MSHRs.
-     - ``slice_two_way_pending``, ``top_two_miss_set`` and
-       ``slice_pm_p147``, with the bound checkers for one MSHR per line and
-       one way per line.
+     - ``slice_two_way_pending``, ``top_two_miss_set`` and ``slice_pm_p147``,
+       with the bound checkers for one MSHR per line and one way per line.
    * - 10
      - APB answers during the reset walk, so a maintenance start or a slot
        arm could issue ops against tags not yet initialized.
@@ -134,12 +157,15 @@ Every named test is run by ``make test``.
      - No slice issues from any source until every slice has finished its
        walk. Commands written meanwhile wait.
      - ``top_reset_access`` and ``slice_first_cycle`` check that nothing is
-       accepted or issued before the walk ends and that an access in the
-       first cycle after it is served. ``maint_directed`` and
-       ``maint_reset`` check at unit level that a maintenance command written
-       before the walk ends waits and issues nothing.
-       first cycle after it is served. ``top_maint_reset`` writes a
-       maintenance command, a slot ARM and a ring enable during the walk.
+       accepted or issued before the walk ends and that an access in the first
+       cycle after it is served. ``maint_directed`` and ``maint_reset`` check
+       at unit level that a maintenance command written before the walk ends
+       waits and issues nothing. ``top_maint_reset`` writes a ZERO, a slot ARM
+       and a ring enable during the walk: ``MAINT_STATUS`` reads BUSY until the
+       walk ends, and then the ZERO completes, the slot reaches READY and the
+       ring is zeroed. ``top_sketch_reset`` and ``top_stash_reset`` check that
+       a digest or a stash beat offered from reset is not taken while
+       ``STATUS.INIT_DONE`` reads 0.
    * - 11
      - Under Zipf 1.1 the hottest flow carries about 10% of digests. Its four
        rows land unevenly on the slices, so the busiest slice holds the
@@ -147,8 +173,11 @@ Every named test is run by ``make test``.
      - high
      - Row r of a bank always lies in slice r, so every digest sends one
        update to each slice.
-     - ``dv/top``: throughput for uniform and Zipf 1.1 mixes, alone and with
-       the stash stream at full rate. Not yet covered. The sketch unit tests
+     - ``top_perf_zipf``: 20,000 digests of a Zipf 1.1 mix over 100,000 flows,
+       measured at 0.968 row updates a cycle per slice (0.966 in Verilator)
+       against 0.8. ``top_perf_stash``: the same mix beside the stash stream at
+       full rate, 0.824 (0.827) against 0.8. ``top_perf_uniform`` measures
+       0.969 (0.968) for uniform counters. The sketch unit tests
        (``sketch_modes`` and the others of ``dv/unit/sketch``) and the engine
        checker check that row r goes to slice r, and ``sketch_rate`` that the
        engine takes one digest a cycle when the slices do not hold it back.
@@ -161,10 +190,13 @@ Every named test is run by ``make test``.
      - T2 never waits for a resource. An op that lacks a write-back entry, an
        MSHR or a free way is cancelled and its source blocked until the
        resource frees. Partition scope issues one op per way.
-     - ``dv/top``: throughput across a swap with a full bank retiring,
-       measuring the new bank's update rate. Not yet covered.
-       ``maint_random_partition`` checks at unit level one op per set and
-       way in every slice.
+     - ``top_perf_swap``: 12,000 uniform digests dirty a bank of 1,024 lines,
+       then the swap retires it while the new bank takes digests. The new bank
+       took 0.738 digests a cycle over the 3,809 cycles of the retire (0.719 in
+       Verilator) and 0.942 over its epoch. The test prints these rates without
+       a limit. It fails if a digest waits more than 5,000 cycles or if either
+       bank differs from the model. ``maint_random_partition`` checks at unit
+       level one op per set and way in every slice.
    * - 13
      - The op pool's 800 flops allow 33 bits an entry, but its fields need
        about 67 and the strobes 64 more. The block ends near 12,300 to 13,800
@@ -173,10 +205,9 @@ Every named test is run by ``make test``.
      - Strobes and fields used after T2 go in RAM. Only the active slot's
        seeds stay in flops, and the other slot's are copied from a register
        file at the swap.
-     - ``make synth`` flop report, per slice and for the block divided by
-       four. It passes for the blocks built so far; the coalescing buffer,
-       atomic unit, sketch and stash engines and maintenance are not yet
-       counted.
+     - ``make synth`` flop report, per slice and for the block divided by four,
+       which now counts every unit. The run that this table reports ran the
+       test lists only, so it gives no flop figure.
    * - 14
      - With every MSHR busy, a cancelled ingress op re-issues on every
        round-robin turn for about 100 cycles and halves the sketch rate.
@@ -184,9 +215,11 @@ Every named test is run by ``make test``.
      - A cancelled op's source is blocked at the arbiter until the resource
        it lacked frees.
      - ``top_retry_block`` checks the data and progress of hits on one port
-       while the other port's misses hold every MSHR. It prints their time
-       but sets no limit on it, because the specification gives none. The throughput beside sketch
-       updates waits for the sketch engine and is not yet covered.
+       while the other port's misses hold every MSHR. It prints their time,
+       2,176 cycles for 300 hits (2,107 in Verilator), but sets no limit on it,
+       because the specification gives none. The sketch rate beside such misses
+       is not yet covered: no test measures digests while misses hold every
+       MSHR.
    * - 15
      - The 16 GB/s figure assumed MSHRs held 100 cycles. They are held about
        109, which covers about 15 GB/s, and the 256-bit read channel caps
@@ -195,8 +228,9 @@ Every named test is run by ``make test``.
      - The figures are corrected. The read-channel cap follows from the
        required port width and is stated in *Fribourg-LLC architecture*.
      - ``top_fill_bandwidth``: streaming misses from both ports against a
-       100-cycle memory. It measures 12.4 GB/s and fails against the
-       requirement's 16 GB/s, as this row predicts, and is a known issue.
+       100-cycle memory. It measures 12.30 GB/s (12.32 GB/s in Verilator) and
+       fails against the requirement's 16 GB/s, as this row predicts. It is
+       listed in ``dv/known_failures.txt``.
    * - A
      - The plan clamped a sketch increment to the lane before adding. In a
        16-bit signed saturating lane holding -10,000, +40,000 is clamped to
@@ -205,11 +239,12 @@ Every named test is run by ``make test``.
      - The increment is added in full to the lane value extended to full
        precision, and only the sum is saturated, or taken modulo the lane
        size in wrap mode.
-     - ``slice_amo_examples`` checks the examples of *Fribourg-LLC
-       interface*, section Atomic and sketch arithmetic, with their values
-       written out, and ``slice_sketch_lanes`` every lane mode against the
-       testbench's reference. The ``dv/top`` test waits for the sketch
-       engine and is not yet covered.
+     - ``slice_amo_examples`` checks the examples of *Fribourg-LLC interface*,
+       section Atomic and sketch arithmetic, with their values written out, and
+       ``slice_sketch_lanes`` every lane mode against the testbench's
+       reference. ``top_sketch_flush_1`` to ``_3`` send increments of 30,000 to
+       65,535 bytes in every lane mode and compare every counter with the
+       model, which adds at full precision and saturates only the sum.
    * - B
      - A maintenance command waited only for the write-backs it caused. An
        eviction just ahead of a walker leaves the only copy of a dirty line
@@ -219,14 +254,19 @@ Every named test is run by ``make test``.
      - A command completes only after every write-back entry that was in use
        in a slice when that slice's walk ended has its response, whatever
        caused it.
-     - ``dv/top``: retire while a conflicting partition evicts bank lines,
-       with slow write responses; memory checked at once after
-       ``SLOT_IDLE``. Not yet covered. At unit level every ``maint_*`` test
-       checks that no command completes before the entries busy at each
-       slice's last acknowledgement have gone idle.
-       ``SLOT_IDLE``. Not yet covered. ``top_maint_wb_wait`` and
-       ``top_maint_ops_1`` and ``_2`` check software commands over lines held
-       in the write-back buffer.
+     - At unit level every ``maint_*`` test checks that no command completes
+       before the entries busy at each slice's last acknowledgement have gone
+       idle. ``top_maint_ops_1`` and ``_2`` evict dirty lines of the scope just
+       before each command, with write responses up to 600 cycles late, and
+       check memory for every line in scope at completion. They fail unless
+       some command starts with a write-back still waiting for its B.
+       ``top_maint_wb_wait`` holds the B of the only copy of a line for 2,000
+       cycles and checks that ``MAINT_STATUS.DONE`` comes later. For a retire,
+       ``top_mixed_1`` to ``_3`` check each bank in memory when ``SLOT_IDLE``
+       is seen, while traffic of a partition that shares the bank's ways runs
+       against memory of 20 to 300 cycles. No test confirms that a bank line
+       was still in the write-back buffer when a retire's walk ended, so the
+       retire case is set up but not confirmed.
    * - C
      - After a failed fill the line stayed installed in the tags. When the
        MSHR freed, the next read hit and returned the error beats' data with
@@ -235,9 +275,8 @@ Every named test is run by ``make test``.
      - Every parked op completes with SLVERR and changes nothing, and the
        last replay makes the way INVALID before the MSHR frees, so the next
        access misses again.
-     - ``slice_fill_err`` and ``top_mem_read_error``: injected read error
-       with several parked ops, then an access to the same line, which
-       misses again.
+     - ``slice_fill_err`` and ``top_mem_read_error``: injected read error with
+       several parked ops, then an access to the same line, which misses again.
    * - D
      - A ring enabled on a partition with an empty mask dropped its lines one
        by one, so a record could be half written while the producer pointer
@@ -247,10 +286,14 @@ Every named test is run by ``make test``.
      - A write that leaves an enabled ring's partition with an empty mask, or
        enables a ring on one, is refused with PSLVERR. A STASH parked on a
        failed fill still writes and validates its whole line.
-     - ``regs_directed`` (the refused ``PART_MASK`` write) and
-       ``stash_regs`` (the refused enable) test the units. The top-level
-       register test and the STASH parked behind a failing read in
-       ``dv/slice`` are not yet covered.
+     - ``regs_directed`` (the refused ``PART_MASK`` write) and ``stash_regs``
+       (the refused enable) test the units. ``top_regs_map`` checks both
+       refusals at the top level, and that the mask is kept.
+       ``slice_cb_fill_err`` parks two atomics and a sketch update, then a
+       STASH, then an atomic, a sketch update and a READ on a line whose fill
+       fails. The ops ahead of the STASH answer SLVERR, with the sketch update
+       counted as a drop, the STASH and the ops behind it answer OKAY, and the
+       read is checked exactly against the stash data.
    * - E
      - On the ring's first lap every STASH missed and wrote its tag, which
        costs a bubble each. The plan measured the stash and sketch targets
@@ -259,9 +302,13 @@ Every named test is run by ``make test``.
      - Enabling the ring zeroes its range first, with ``stash_tready`` low,
        so stash lines hit DIRTY lines from the first record, and the targets
        are measured from the first record.
-     - ``stash_zero`` checks that the stream is held until the zeroing ends
-       and taken right after it. ``dv/top``: stash at full rate beside Zipf
-       1.1 updates from the first record, with no drops. Not yet covered.
+     - ``stash_zero`` checks that the stream is held until the zeroing ends and
+       taken right after it. Every top-level stash test checks that
+       ``stash_tready`` stays low after the enable until ``STATUS.STASH_READY``
+       reads 1. ``top_perf_stash`` measures from the first record after the
+       zeroing of a 1,024-record ring: 900 records at 1.000 beat a cycle with
+       no drop, Zipf 1.1 updates at 0.824 row updates a cycle per slice beside
+       them, and no ring line read from memory.
    * - R1
      - Zipf 1.1 updates at 0.8 a cycle and the stash at one beat a cycle send
        a slice 0.8 one-flit SKETCH ops and one two-flit STASH every eight
@@ -274,9 +321,9 @@ Every named test is run by ``make test``.
        op's first flit into bank 0, because the banks have separate write
        ports. The pool grants the pair whenever both flits are offered.
      - ``op_pool_pair_rate`` and ``op_pool_pair_rate_two``: the pool's flit
-       rate with two-flit streams. ``dv/top``: throughput with the stash at
-       full rate and Zipf 1.1 updates together, not yet covered, because the
-       engines are not built.
+       rate with two-flit streams, 1.667 and 2.000 flits a cycle in the last
+       run. ``top_perf_stash``: the stash at one beat a cycle with no drop and
+       Zipf 1.1 updates at 0.824 row updates a cycle per slice together.
    * - R2
      - An update brings line X into a coalescing-buffer entry and a CLEAN
        leaves it there clean. A READ miss in X's set takes X's way as a
@@ -288,8 +335,14 @@ Every named test is run by ``make test``.
        after a write-back through the data stage if it is dirty, and the
        T2-to-T1 bypass carries the change. Lands with the coalescing buffer.
      - ``slice_cb_victim``: buffered line, CLEAN, then a conflicting miss;
-       buffered dirty line evicted by a FULL WRITE, a STASH and a ZERO into
-       its way, each followed by a read of the line.
+       buffered dirty line evicted by a FULL WRITE, a STASH and a ZERO into its
+       way, each followed by a read of the line. ``top_amo_victim`` and
+       ``top_amo_victim_maint`` work the case through AXI in a one-way
+       partition: a line held by an atomic, clean or dirty, loses the way to a
+       read miss of another line, and later reads and atomics of the line are
+       checked against the model. The second test also runs each round with a
+       CLEAN of the line first. The clean case uses an atomic that leaves the
+       data unchanged.
    * - R3
      - Two count-sketch flows of opposite sign, 40,000 bytes each, share a
        counter in a 16-bit signed saturating lane. The counter goes to 32,767
@@ -304,9 +357,12 @@ Every named test is run by ``make test``.
        at zero.
      - ``slice_sketch_lanes`` and ``slice_amo_lanes``: mixed-sign sketch
        increments and atomic adds in every lane mode, and
-       ``slice_amo_examples`` for the sticky limits. The ARM refusal of a
+       ``slice_amo_examples`` for the sticky limits. ``top_amo_arith`` checks
+       hand-worked sticky cases of both signs through AXI, and a saturated
+       16-bit lane beside counting lanes after 300 adds. The ARM refusal of a
        count-sketch slot on an unsigned saturating partition is checked by
-       ``sketch_regs``.
+       ``sketch_regs``, and at the top level by ``top_regs_map`` and
+       ``top_sketch_flush_1`` to ``_3``.
    * - R4
      - While a fully dirty bank retires, each freed write-back entry lets one
        CLEAN_INVALIDATE through, the walker's next op is cancelled and the op
@@ -322,8 +378,9 @@ Every named test is run by ``make test``.
        as *Fribourg-LLC architecture* describes under Maintenance. The slots left during a retire or an arm are
        still below what Zipf updates at 0.8 and the stash need, as
        *Fribourg-LLC architecture* states under Throughput.
-     - ``dv/top``: throughput across an epoch swap with a full bank
-       retiring. Not yet covered.
+     - ``top_perf_swap``: an epoch swap with a bank of 1,024 dirty lines
+       retiring. The new bank took 0.738 digests a cycle during the retire
+       (0.719 in Verilator). The rate is printed, not judged.
    * - R5
      - Counting the structures the documents name gives about 1,000 flops
        for the MSHRs, not 800, and about 2,500 a slice for the shared units,
@@ -333,8 +390,9 @@ Every named test is run by ``make test``.
      - The budget has a line for every shared unit, and each line is
        checked against the synthesis report. The estimate is still over the
        limit, and candidate cuts are listed with it.
-     - ``make synth`` flop report per unit. The blocks built so far are
-       counted; the estimate for the complete block is not yet confirmed.
+     - ``make synth`` flop report per unit, which now counts every unit. The
+       run that this table reports ran the test lists only, so the estimate for
+       the complete block is not confirmed here.
    * - R6
      - A core READ misses a ring line and parks, a STASH merges behind it,
        and the fill fails. The STASH makes the line valid and
@@ -344,8 +402,12 @@ Every named test is run by ``make test``.
      - Once a parked STASH has made the line valid, the rest of the MSHR's
        list and later arrivals are served as hits on the stash data. Lands
        with the stash engine.
-     - ``dv/slice``: STASH parked behind a failing READ, with reads parked
-       after it and arriving during the replays. Not yet covered.
+     - ``slice_cb_fill_err`` parks an atomic, a sketch update and a READ behind
+       a STASH on a line whose fill fails, and checks that they answer OKAY and
+       that the read returns the stash data. Not yet covered: a core READ at
+       the head of the list, and reads that arrive while the list replays,
+       because no test parks a READ ahead of the STASH or sends an access to
+       the line during the replays.
    * - R7
      - Four slices answer one port in the same cycle while its order
        tracker writes one beat a cycle. The documents claimed both that
@@ -354,5 +416,5 @@ Every named test is run by ``make test``.
      - A slice's data stage may wait for the crossbar when several slices
        answer one port in one cycle. This cannot deadlock, and its cost to
        sketch and stash ops is stated in *Fribourg-LLC architecture*.
-     - ``top_random_*`` and ``top_hammer_*``: read traffic from both ports
-       into every slice, checked for data and progress.
+     - ``top_random_*`` and ``top_hammer_*``: read traffic from both ports into
+       every slice, checked for data and progress.

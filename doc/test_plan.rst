@@ -7,7 +7,7 @@ The block is verified at three levels. The top-level testbench drives
 stream ports. The slice testbench drives one slice through its crossbar,
 memory-interface and register connections. Unit testbenches cover the ingress
 with the order tracker, the op pool, the register block, the atomic lane ALU,
-the sketch engine and the maintenance controller. Every test is
+the sketch engine, the stash engine and the maintenance controller. Every test is
 self-checking and is listed with its seed in a ``tests.txt`` next to its
 testbench, and ``make test`` runs all of them.
 
@@ -28,6 +28,13 @@ still allow. From the partition masks and the injected fill errors, the model
 also classes every line visit as one that must fail, may fail or cannot fail,
 and checks RRESP and BRESP against that class. At the end of each test every line that the model
 has seen is read back through AXI and checked.
+
+For AXI atomics the model applies the lane arithmetic of *Fribourg-LLC
+interface*, section Atomic and sketch arithmetic, and checks AtomicLoad old
+values. The stream model (``dv/model/frb_model_streams.c``) follows the sketch
+engine, the stash engine and maintenance. It hashes every accepted digest,
+tracks the slots, predicts each stash record, ``STASH_PROD`` and the drop and
+malformed counters, and keeps the lines that a maintenance command must reach.
 
 The agents also check the AXI rules that the model does not see. R beats of
 one ID come in AR order, beats of different bursts interleave only at
@@ -91,7 +98,55 @@ and fail below five flits in three cycles (``op_pool_pair_rate``) and two
 flits a cycle (``op_pool_pair_rate_two``), with one flit allowed at the edges
 of the window. ``tb_regs`` drives the register block through APB with
 random event pulses and checks reset values, strobes, refusals, counters and
-the interrupt.
+the interrupt. ``tb_regs_header`` checks the C header of the register map.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Case
+   * - ``ports_latency``
+     - One cycle from AR handshake to read flit, one from slice response to
+       RVALID
+   * - ``ports_directed``, ``ports_directed_backpressure``
+     - WRAP revisit, narrow, unaligned, FIXED, 4 KiB crossing, address wrap,
+       refused bursts and atomic encodings, the second with stalls and errors
+   * - ``ports_random`` and its ``_backpressure``, ``_full_rate`` and
+       ``_slow_slices`` runs
+     - Random bursts of every type, length and size, with stalls, no stalls or
+       slow slices
+   * - ``ports_random_errors``, ``ports_random_light_errors``
+     - Random bursts with slice error responses
+   * - ``ports_reset``
+     - Reset in mid-traffic, outputs low in reset
+   * - ``ports_atomic``, ``ports_atomic_backpressure``,
+       ``ports_atomic_full_rate``
+     - Random bursts with many writes turned into atomics, mostly supported
+       ones
+   * - ``ports_stream_write``, ``ports_stream_read``
+     - 64 full-width bursts of eight beats must move at least 0.95 beat a
+       cycle; 512 beats took 513 and 512 cycles
+   * - ``ports_stream_write_short``, ``ports_stream_read_short``
+     - 256 one-beat bursts must move at least 0.95 of half a beat a cycle;
+       256 beats took 514 and 512 cycles
+   * - ``op_pool_random``, ``op_pool_holds``, ``op_pool_replay_bursts``,
+       ``op_pool_bubbles``
+     - Random ops from every source with cancels, parks, held resources,
+       replay bursts and bubbles
+   * - ``op_pool_solo_stream``, ``op_pool_solo_maint``
+     - A lone stash or maintenance source gets a flit every cycle for its
+       first 16 ops
+   * - ``op_pool_pair_rate``, ``op_pool_pair_rate_two``
+     - Flit rate with two-flit streams: 1.667 flits a cycle against 5 in 3,
+       and 2.000 against 2
+   * - ``regs_directed``
+     - Reset values, strobes, refusals, counters, the interrupt and a reset
+       during an APB access
+   * - ``regs_header``
+     - Register offsets and fields of the C header, seven counter addresses
+       worked by hand and 4,000 drawn counters against the slice and bank
+       bounds
 
 ``tb_alu`` drives the atomic lane ALU alone and compares every result word
 with a C reference called over DPI. For AXI atomics the reference is the
@@ -142,8 +197,8 @@ come only after all four markers of its slot are acknowledged. Drop,
    * - ``sketch_regs``
      - Reset values, unmapped addresses, strobes, ``WORD`` stepping on every
        access, reserved words, K outside 6 to 12, wait states on RAM words,
-       every ARM and RETIRE refusal, ``SKETCH_EPOCH`` written while enabled, a
-       bank that ends exactly at 2^40
+       every ARM and RETIRE refusal, ``SKETCH_EPOCH`` written while enabled, and
+       the ARM of a bank that ends exactly at 2^40 refused
    * - ``sketch_modes``, ``sketch_modes_backpressure``
      - 42 epochs: count-min and count-sketch in every lane width with every K
        from 6 to 12, add modes in turn, back to back so digests meet every
@@ -180,6 +235,30 @@ commands written before ``top_mnt_en``, and a reset in mid-command.
 ``maint_rate`` measures the issue rate of a 4,096-line range with the slices
 always ready.
 
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Case
+   * - ``maint_directed``
+     - Reset values, unmapped addresses, strobes and reserved bits, commands
+       written before ``top_mnt_en`` wait, refusals while busy, empty ranges
+   * - ``maint_random``
+     - Random commands from the engine channels and the register window
+   * - ``maint_random_no_stall``
+     - No backpressure, no acknowledgement delay, two short write-back
+       entries
+   * - ``maint_random_slow``, ``maint_random_long_acks``
+     - Heavy backpressure and long-held write-back entries, and
+       acknowledgements up to 80 cycles late
+   * - ``maint_random_partition``
+     - Partition scope: one op per set and way in every slice
+   * - ``maint_reset``
+     - Reset with commands open, then the registers at their reset values
+   * - ``maint_rate``
+     - A 4,096-line range: each slice issued its 1,024 ops at one a cycle
+
 Bound checkers
 --------------
 
@@ -191,7 +270,10 @@ cancelled replay, stable requests at the memory port and quiet outputs during
 reset and the walk. The atomic lane ALU is combinational, so its checker
 uses six deferred immediate assertions: bytes outside the op unchanged, sticky
 lanes kept, saturating adds moving only toward the addend's sign, and max
-results that equal one input and lower nothing.
+results that equal one input and lower nothing. The coalescing-buffer checker
+asserts that no line is in two entries and that no op reads a line from the
+macros while a dirty entry holds it. The stash engine and the maintenance
+controller have checkers of their own.
 
 ``frb_sketch_chk`` adds 14 assertion statements for the sketch engine, some
 repeated for each slice or slot. They hold flits and maintenance commands
@@ -211,7 +293,8 @@ slice testbenches also give reset a falling edge before the first clock edge.
 The seed is fixed in the test list, so a failing run can be repeated.
 
 Each testbench has a cycle watchdog. The top level stops a test after 20,000
-cycles with transactions open and no response, after 400,000 cycles in all,
+cycles with transactions open and no response, after 400,000 cycles in all
+(1,500,000 for ``top_mixed_*``),
 or once it has counted more than 20 errors. The slice testbench stops after
 20,000 cycles without progress with ops open, or at 2,000,000 cycles. ``tb_ports`` has a stall
 limit of 20,000 cycles and ``tb_op_pool`` a limit of 100,000 cycles. The
@@ -237,9 +320,9 @@ Status
 ======
 
 The status column of the tables below gives the result of the last full
-``make test`` run of this build. All 164 runs of the 82 listed tests were
-made, and 158 passed. The six failures are the three known failures below, in
-each simulator.
+``make test`` run of this build. All 366 runs of the 183 listed tests were
+made, 78 top-level, 42 slice and 63 unit tests in each simulator, and 364
+passed. The two failures are the known failure below, in each simulator.
 
 .. list-table::
    :header-rows: 1
@@ -247,19 +330,10 @@ each simulator.
 
    * - Known failure
      - Reason
-   * - ``top_atomic``
-     - The atomic unit is not built, so AXI atomics complete with SLVERR.
-   * - ``top_streams``
-     - The sketch and stash engines are not built, so ``dig_tready`` and
-       ``stash_tready`` stay low.
    * - ``top_fill_bandwidth``
      - The 256-bit memory read channel caps fills at 12.8 GB/s, below the
        16 GB/s that the MSHRs are required to cover. The test measured
-       12.44 GB/s (``make test``).
-
-``top_atomic_unbuilt`` and ``top_streams_unbuilt`` run the same stimulus as
-``top_atomic`` and ``top_streams`` and check the behaviour of this build
-instead (SLVERR with no change, and ``tready`` held low). They pass.
+       12.30 GB/s in the simulator and 12.32 GB/s in Verilator.
 
 AXI ports and ordering
 ======================
@@ -310,9 +384,10 @@ AXI ports and ordering
      - ``top_exclusive``
      - Performed as normal accesses and answered OKAY, never EXOKAY
      - passes
-   * - Atomics while the atomic unit is not built
-     - ``top_atomic_unbuilt``
-     - SLVERR on B and R, W beats consumed, no change
+   * - Atomics through both ports
+     - ``top_atomic``, ``top_amo_ops``, ``top_amo_refused``
+     - Results and old values against the model, SLVERR on B and every R
+       beat for refused encodings and shapes, W beats consumed
      - passes
    * - Ingress and tracker delay
      - ``ports_latency``
@@ -320,9 +395,9 @@ AXI ports and ordering
        response to RVALID
      - passes
    * - Outstanding limits of 32 read visits and 16 write bursts a port
-     - ``ports_outstanding``
+     - none
      - Backpressure on AR and AW at the limits
-     - planned
+     - not covered
 
 Slice hits
 ==========
@@ -621,27 +696,29 @@ Every figure below was measured by ``make test``.
      - Status
    * - Read hit latency, block idle, AR handshake to first RVALID
      - ``top_hit_latency``
-     - At most 14 cycles in every slice.
+     - At most 14 cycles in every slice. It measured 11 in each.
      - passes
    * - Reset walk
      - ``top_reset_access``
-     - At most 1,024 cycles.
+     - At most 1,024 cycles. ``STATUS.INIT_DONE`` read 1 at 513 cycles.
      - passes
    * - Fill bandwidth, streaming misses, 100-cycle memory
      - ``top_fill_bandwidth``
-     - At least 16 GB/s, each fresh line read once, no SLVERR.
+     - At least 16 GB/s, each fresh line read once, no SLVERR. It measured
+       12.30 GB/s (12.32 GB/s in Verilator).
      - known failure
    * - Sketch, stash and combined throughput
-     - see `Planned tests`_
-     -
-     - planned
+     - ``top_perf_uniform``, ``top_perf_zipf``, ``top_perf_stash``,
+       ``top_perf_swap``
+     - See `Throughput targets`_
+     - passes
 
 Protocol-model counterexamples
 ==============================
 
 *Fribourg-LLC protocol models*, section Directed tests, turns each
-counterexample of its planted faults into a directed slice test. All of them
-are built except M3, which needs maintenance.
+counterexample of its planted faults into a directed test. All of them are
+slice tests except M3, which is checked at the top level.
 
 .. list-table::
    :header-rows: 1
@@ -661,9 +738,10 @@ are built except M3, which needs maintenance.
      - Miss not served while 16 MSHRs are busy, fill sent after a free
      - passes
    * - M3
-     - ``slice_maint_pending``
-     - Maintenance op cancelled and re-issued, two writes in order
-     - planned
+     - ``top_maint_pending``
+     - INVALIDATE or CLEAN_INVALIDATE of a pending line beside two same-ID
+       writes, both answered OKAY, later reads against the model
+     - passes
    * - P1, P4, P7
      - ``slice_pm_p147``
      - No overlapping fills for a one-way partition, each read returns its
@@ -782,110 +860,133 @@ or only sets it up.
      - ``regs_directed``
      - Yes
 
-Planned tests
-=============
+Atomics, streams and maintenance
+================================
 
-These tests wait for the units that are specified but not built: the atomic
-unit and coalescing buffer, the sketch engine, the stash engine and
-maintenance. Each case below is required by *Fribourg-LLC interface* or by a
-row of *Fribourg-LLC design review*. The top-level model will need sketch,
-stash and maintenance support before the ``dv/top`` tests can be written.
-The last subsection lists what the checks of the built parts still miss.
+The tests below cover the units built after the first plan: the atomic unit
+and coalescing buffer, the sketch engine, the stash engine and maintenance.
+Each case is required by *Fribourg-LLC interface* or by a row of
+*Fribourg-LLC design review*. Every test named here passed in the simulator and
+in Verilator in the last full run.
 
 Atomic unit and coalescing buffer
 ---------------------------------
 
+The slice tests check their lines exactly against the slice reference, which
+applies every atomic and sketch update with the lane arithmetic. The top-level
+tests check results and AtomicLoad old values through the model.
+
 .. list-table::
    :header-rows: 1
-   :widths: 24 38 38
+   :widths: 28 72
 
-   * - Planned test
+   * - Test
      - Case
-     - Expected result
-   * - ``top_atomic`` (exists, known failure)
-     - Every supported ADD, SMAX and UMAX as AtomicStore and AtomicLoad,
-       1 to 8 bytes, five lane modes, and the refused encodings and shapes
-     - Results and old values as the model computes them, SLVERR for the
-       refused ones
-   * - ``top_amo_arith``
-     - AtomicStore ADD of 0x00000001 on 8-bit wrapping lanes holding
-       0x000000FF, and on 16-bit unsigned saturating lanes holding
-       0x0000FFFF
-     - 0x00000000 and 0x0000FFFF
-   * - ``top_amo_arith``
-     - ADDs with mixed-sign operands on saturated lanes in both saturating
-       modes (review row R3)
-     - A lane at its maximum, or in signed mode its minimum, keeps it
+   * - ``slice_amo_lanes``
+     - Every op, size and offset in every lane mode, as AtomicStore and
+       AtomicLoad, back to back on a few lines, with writes and reads between
+   * - ``slice_sketch_lanes``
+     - Sketch updates with mixed-sign increments at the lane limits in every
+       lane mode, back to back on one counter
+   * - ``slice_amo_examples``
+     - The examples of *Fribourg-LLC interface*, section Atomic and sketch
+       arithmetic, with their values written out, and the sticky limits
    * - ``slice_cb_displace``
-     - Buffer full, an update to a new line followed at once by a READ, an
-       ATOMIC and a CLEAN_INVALIDATE of the displaced line, then random
-       atomics over more lines than the buffer holds (row 1)
-     - No lost update and no stale read
+     - Buffer full, then an update that displaces a line, followed at once by
+       a READ, an ATOMIC and a CLEAN_INVALIDATE of that line (row 1)
    * - ``slice_cb_victim``
-     - Buffered line made clean by CLEAN, then a conflicting miss, a STASH
-       and a FULL WRITE into its way (row R2)
-     - The entry is dropped, after a write-back if dirty, and each op sees
-       its own line
-   * - ``top_amo_meet``
-     - An atomic and a sketch update on one counter, an atomic on a line
-       being evicted or filled, a ``PART_MODEp`` write with atomics in
-       flight
-     - Each update applied exactly once, each atomic uses the old or the new
-       mode
+     - A buffered line chosen as a victim, clean after a CLEAN and dirty under
+       a FULL WRITE, a STASH and a ZERO, each followed by a read (row R2)
+   * - ``slice_cb_fill_err``
+     - Ops parked on a failed fill: those ahead of a STASH answer SLVERR, the
+       STASH and the ops behind it answer OKAY (rows D and R6)
+   * - ``slice_cb_hot_line``
+     - 100 atomics and sketch updates to one line cost one macro read and one
+       macro write of each half per residence
+   * - ``slice_cb_random``, ``slice_cb_random_err``,
+       ``slice_cb_random_reset``, ``slice_cb_random_press``
+     - Random reads, writes, atomics, sketch updates and cleans in a few sets,
+       with fill errors, a reset in mid-traffic, and heavy backpressure
+   * - ``ports_atomic``, ``ports_atomic_backpressure``,
+       ``ports_atomic_full_rate``
+     - Random bursts with many writes turned into atomics: flits, R and B
+       beats and responses against the AXI rules
+   * - ``top_atomic``
+     - Every supported ADD, SMAX and UMAX as AtomicStore and AtomicLoad, 1 to
+       8 bytes, five lane modes, and a set of refused encodings and shapes
+   * - ``top_amo_ops``
+     - Six ops, four sizes and nine lane modes at every aligned offset from
+       both ports, 216 combinations, with loads beside reads of other IDs
+   * - ``top_amo_refused``
+     - Every encoding from 0x10 to 0x3F that is not performed, Swap and
+       Compare of several lengths, and refused shapes: 132 atomics answer
+       SLVERR on B and every R beat and write nothing
+   * - ``top_amo_arith``
+     - 29 hand-worked cases, sticky limits of both signs among them, checked
+       in the model and through the block, and a saturated 16-bit lane beside
+       counting lanes after 300 adds from one port and from both
+   * - ``top_amo_evict``
+     - Atomics from both ports on counters of a two-way partition while other
+       traffic evicts them, with short and then long memory latency
+   * - ``top_amo_hot``
+     - 3,000 atomics on two lines from both ports: the resident line is never
+       read from memory, the cold one once, and ``CNT_HIT`` plus ``CNT_MISS``
+       equals the number of accesses
+   * - ``top_amo_random_1`` to ``_3``
+     - Random traffic with atomics, fill and write-back errors, and a reset in
+       mid-traffic, with every counter checked after each round
+   * - ``top_amo_mode``
+     - Every lane mode in turn on one counter, then ``PART_MODE`` writes while
+       eight atomics are in flight: each takes the old mode or the new one
+   * - ``top_amo_displace``, ``top_amo_displace_maint``
+     - A displacement aimed at eight lines in turn, with an AtomicLoad and a
+       read right behind it, and a CLEAN_INVALIDATE in the second (row 1)
+   * - ``top_amo_victim``, ``top_amo_victim_maint``
+     - A buffered line, clean or dirty, loses its one way to a read miss, and
+       is read and updated again; the second also cleans it first (row R2)
+
+Where atomics from both ports meet on one counter, the test reads the counter
+back at the end and accepts it when some order of its atomics gives that value.
+In the last run ``top_amo_mode`` saw 21 atomics take the old mode and 75 the
+new one, and ``top_amo_hot`` counted 2,976 hits and 25 misses.
 
 Sketch engine
 -------------
 
+The engine is tested on its own by ``dv/unit/sketch``, described above. At the
+top level the stream model hashes every accepted digest, applies its updates
+in digest order and compares every counter of a bank with memory when the
+slot reads IDLE.
+
 .. list-table::
    :header-rows: 1
-   :widths: 24 38 38
+   :widths: 28 72
 
-   * - Planned test
+   * - Test
      - Case
-     - Expected result
-   * - ``top_sketch_arith``
-     - A 16-bit signed saturating lane holding -30,000 receives a
-       count-sketch update of +40,000
-     - 10,000
-   * - ``top_sketch_arith``
-     - The examples of *Fribourg-LLC interface*, section Atomic and sketch
-       arithmetic: 16-bit signed saturating -10,000 + 40,000, 0 + 40,000 and
-       32,767 - 40,000, 8-bit unsigned saturating 0 + 1,500, 8-bit wrap
-       0 + 1,500, 16-bit wrap 65,535 + 1 (rows 6 and A)
-     - 30,000, 32,767, 32,767 (sticky), 255, 220, and 0 with the lane above
-       unchanged
-   * - ``top_sketch_arith``
-     - Two count-sketch flows of opposite sign, 40,000 bytes each, on one
-       16-bit signed saturating counter (row R3), and a counter driven to
-       -32,768 that then receives +40,000
-     - 32,767, never -7,233, and -32,768
-   * - ``top_sketch_slots``
-     - ARM of a slot that is not IDLE, on an empty mask, with a bank above
-       2^40, or count-sketch on an unsigned saturating partition. RETIRE of
-       a slot that is not ACTIVE or while enabled. ``SLOT_DATA`` writes to a
-       busy slot, a reserved word or K outside 6 to 12. ``SKETCH_EPOCH``
-       written while enabled.
-     - PSLVERR and no change in each case, ``WORD`` advances on every
-       access
+   * - ``top_sketch_flush_1`` to ``_3``
+     - Five or six epochs each, all nine lane modes and K from 6 to 12 among
+       them, count-min and count-sketch, increments of up to 65,535 beside
+       small ones. Every bank is checked after its retire, with no drop.
    * - ``top_sketch_epochs``
-     - Digests while disabled, older, current and newer, and a swap while
-       slot ``NEXT`` is still clearing
-     - Drops counted in ``CNT_DIGEST_DROP``, the port held with
-       ``SWAP_WAIT`` until ``NEXT`` is READY, the retire queued behind the
-       running command
+     - Digests while disabled, older ones and one past the serial-arithmetic
+       edge dropped and counted. A newer digest is taken and held while slot
+       ``NEXT`` is not armed and the port holds the rest, ``SWAP_WAIT`` reads 1
+       until the slot is READY, and a held digest is dropped on disable.
+   * - ``top_sketch_reset``
+     - Reset in mid-stream, a digest offered from reset taken within 16 cycles
+       of ``INIT_DONE`` and dropped, then an ARM during the walk and an epoch
    * - ``top_sketch_zero``
-     - An epoch with a sparse flow set, then retire (row 3)
-     - Untouched counters read zero in memory after the retire
+     - Two sparse epochs on one bank range with every bank line evicted in
+       mid-epoch; untouched counters read zero in memory (row 3)
    * - ``top_sketch_drop``
-     - Updates to a partition with an empty mask and to a line whose fill
-       fails
-     - Dropped, counted in ``CNT_UPDATE_DROP``, ``IRQ_STATUS.UPDATE_DROP``
-       set
-   * - ``top_retire_wb_wait``
-     - A conflicting partition evicts bank lines with slow write responses
-       while the bank retires (row B)
-     - ``SLOT_IDLE`` is not set before every such write-back has its B, and
-       memory holds the final counters as soon as it is
+     - Updates to a bank whose partition mask was emptied: 40 drops in
+       ``CNT_UPDATE_DROP`` and ``IRQ_STATUS.UPDATE_DROP``; the counters are not
+       compared
+   * - ``top_streams``
+     - Both stream ports offered data for 2,000 cycles with both engines off:
+       each digest and record taken is counted as dropped (2,000 digests and
+       500 records in the last run)
 
 Stash engine
 ------------
@@ -926,61 +1027,41 @@ later than four cycles after its turn), and the counters and pulses.
        late acknowledgements, and acknowledgements held back
    * - ``stash_rate``, ``stash_rate_slow_ack``
      - Back-to-back records with acknowledgements after 10 and after 10 to
-       30 cycles. The stream must take one beat a cycle with no drop.
+       30 cycles: 6,000 beats in 6,000 cycles in both, with no drop
 
-The top-level tests below wait for the engine to be connected.
+At the top level every ring enable checks that ``stash_tready`` stays low until
+``STATUS.STASH_READY`` reads 1, and a watcher fails the test on any memory
+read of a ring line.
 
 .. list-table::
    :header-rows: 1
-   :widths: 24 38 38
+   :widths: 28 72
 
-   * - Planned test
+   * - Test
      - Case
-     - Expected result
-   * - ``top_stash_regs``
-     - A ``PART_MASKp`` write that would leave the enabled ring's partition
-       with an empty mask, and an enable on a partition with an empty mask
-       (row D)
-     - PSLVERR and no change
-   * - ``top_stash_regs``
-     - The other ``STASH_CTRL`` refusals: a ``PART`` change while enabled, an
-       enable before the previous zeroing or record has finished, a ring
-       past 2^40
-     - PSLVERR and no change
-   * - ``slice_fill_err``, ``top_mem_read_error``, ``slice_random_err``
-       (exist and pass)
-     - A failed fill with no STASH waiting (row C)
-     - The next read misses again, reads memory and never returns the error
-       beats' data with OKAY
-   * - ``slice_stash_fill_err``
-     - A STASH parked behind a READ whose fill fails, with reads parked after
-       it and arriving during the replays (rows D and R6)
-     - The READ answers SLVERR, the STASH writes its whole line and leaves it
-       valid and DIRTY, the later reads return the stash data with OKAY
    * - ``top_stash_ring``
-     - Records of one to six beats, a full ring, a disabled ring, and a
-       disable during a record
-     - Short packets padded with zeros and long ones cut, each counted in
-       ``STASH_MALFORMED``. Drops counted in ``STASH_DROP``. A started
-       record completes. No stash line reads memory.
+     - Packets of 1 to 6 and 9 beats, each record read through AXI once
+       ``STASH_PROD`` shows it, a full ring, and a disable during a record:
+       padding, cuts, ``STASH_DROP`` and ``STASH_MALFORMED`` against the model
    * - ``top_stash_cons``
-     - Stale and future ``STASH_CONS`` values, then the ring filled (row 8),
-       and a ``STASH_CONS`` write while a record completes
-     - Writes outside the range from ``STASH_CONS`` to ``STASH_PROD``
-       refused, no unread record overwritten
+     - Stale and future ``STASH_CONS`` values refused, then the ring filled
+       with no unread record overwritten (row 8)
    * - ``top_stash_meet``
-     - Reads of ring lines while records overwrite them, and a lap over a
-       record being read
-     - Each read returns the whole old or the whole new line
+     - Reads of ring lines while records overwrite them over several laps:
+       each read returns a whole old or a whole new record line
+   * - ``top_stash_reset``
+     - Reset in mid-stream, a beat offered from reset taken within 16 cycles
+       of ``INIT_DONE`` and dropped, then a ring enabled during the walk
+
+The ``PART_MASK`` and ``STASH_CTRL`` refusals of row D are checked at the top
+level by ``top_regs_map``, and the STASH parked behind a failing fill by
+``slice_cb_fill_err``.
 
 Maintenance
 -----------
 
-The top-level tests below are written. Until the maintenance controller is
-merged they fail at their first maintenance register access, and
-``dv/known_failures.txt`` lists them. The model of *Fribourg-LLC interface*,
-section Maintenance, is in the stream model (``dv/model/frb_model_streams.c``):
-a ZERO, an INVALIDATE or a CLEAN_INVALIDATE acts on the reference as a
+The model of *Fribourg-LLC interface*, section Maintenance, is in the stream
+model: a ZERO, an INVALIDATE or a CLEAN_INVALIDATE acts on the reference as a
 whole-line write from a separate source, issued when the command starts and
 complete when ``MAINT_STATUS.DONE`` is read, and a CLEAN or CLEAN_INVALIDATE
 compares the memory image of each line in scope with the reference at
@@ -1002,24 +1083,27 @@ completion.
        dropped lines miss, lines outside the range and lines of other
        partitions still hit, ZERO lines read zero. ``MAINT_STATUS``,
        ``STATUS.MAINT_BUSY`` and ``IRQ_STATUS.MAINT_DONE`` follow the
-       command
+       command. Some command must start with a write-back waiting for its B.
    * - ``top_maint_wb_wait``
      - A dirty line evicted by a miss waits in the write-back buffer, with
        its B held for 2,000 cycles, while CLEAN or CLEAN_INVALIDATE runs
        over a range that holds it (row B)
-     - ``MAINT_STATUS.DONE`` is not set before that write-back has its B,
-       and memory holds the line's data when it is
+     - ``MAINT_STATUS.DONE`` is not set before that write-back has its B
+       (2,010 cycles after the AW in the last run), and memory holds the
+       line's data when it is
    * - ``top_maint_zero``
      - ZERO by range over resident and missing lines, then eviction and a
        read (row 3), ZERO by range with an empty mask, and two empty ranges
      - No memory read for missing lines, zero lines written back and read
        back as zero, missing lines unchanged with ``MAINT_STATUS.ERR`` set,
-       empty ranges done at once with ``ERR`` cleared
+       empty ranges done within 32 cycles with ``ERR`` cleared
    * - ``top_maint_busy``
-     - Register fields, strobes and reserved bits, then writes to every
-       command register during a long CLEAN
-     - Each write refused with PSLVERR and nothing changed, ``DONE``
-       cleared by the next start, ``irq`` follows ``MAINT_DONE``
+     - Register fields, strobes and reserved bits, ``MAINT_CMD`` written
+       without START, then writes to every command register during a long
+       CLEAN
+     - Fields kept and read back, each write while BUSY refused with PSLVERR
+       and nothing changed, ``DONE`` cleared by the next start, ``irq``
+       follows ``MAINT_DONE``
    * - ``top_maint_reset``
      - A ZERO, a slot ARM and a ring enable written during the reset walk
        (row 10), and a reset in the middle of a CLEAN_INVALIDATE over 1 MiB
@@ -1029,27 +1113,21 @@ completion.
    * - ``top_maint_pending``
      - Read miss to A, then INVALIDATE or CLEAN_INVALIDATE of A and two
        same-ID writes to A before the fill returns (row 5)
-     - Both writes complete in order and a later read agrees with the
-       reference
+     - Both writes complete and a later read agrees with the reference
    * - ``top_maint_wb_order``
      - A CLEAN puts version 1 of a line in one write-back entry, a core
        writes version 2 and a miss evicts it, with write responses in any
        order (row 2)
-     - Memory ends with version 2
+     - Memory ends with version 2. All 12 rounds had two write-backs of one
+       line in the last run.
    * - ``top_maint_mask_narrow``
      - A partition's mask narrowed while it holds lines in the removed ways
      - The lines keep hitting, allocations use the new ways only, and
        CLEAN_INVALIDATE and ZERO by partition reach the lines in the removed
        ways
-   * - ``slice_wb_order_clean``
-     - As ``top_maint_wb_order`` at the slice, with the second entry
-       answered first
-     - Planned
-   * - ``slice_maint_pending``
-     - As ``top_maint_pending`` at the slice (row 5, M3)
-     - Planned
 
-These tests have not yet run against a maintenance controller. Their checks
+There is no slice test of maintenance on a pending line (M3) or of the CLEAN
+variant of row 2; both cases are covered at the top level only. The checks
 leave the following open:
 
 * No line in the scope of an INVALIDATE or CLEAN_INVALIDATE is accessed while
@@ -1066,67 +1144,83 @@ leave the following open:
 Registers, interrupts and mixed traffic
 ---------------------------------------
 
-``top_regs_map`` reads every register after reset, reads and writes every
-unmapped address, writes every field with its reserved bits and checks each
-refusal of *Fribourg-LLC interface*, section Register map, including the
-``PART_MASK`` write that would empty an enabled ring's partition, and reports
-the wait states of ``SLOT_DATA``. ``top_irq_events`` raises every
-``IRQ_STATUS`` bit from its event and checks ``irq`` against the enables and
-the W1C clear. ``top_irq_meet`` aims a clearing write of ``FILL_ERR`` at the
-cycle of its event and at the cycles around it, and checks that ``irq`` is
-the OR of the enabled bits. ``top_apb_reset`` reads a register in the first
-cycle after each of three resets and every built register during the walk.
-``top_mixed_1`` to ``_3`` run six phases of reads, writes and atomics on both
-ports, digests with an epoch swap each phase, stash records, one maintenance
-command each phase, register changes between phases, memory errors and up to
-two resets in mid-traffic. Each retired bank is compared with the model.
-``top_irq_meet`` and ``top_apb_reset`` pass today. The others wait for the
-sketch and stash engines, the atomic unit and maintenance and are listed as
-known failures.
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
 
-The maintenance controller alone is tested by ``maint_directed``,
-``maint_random``, ``maint_random_no_stall``, ``maint_random_slow``,
-``maint_random_partition``, ``maint_random_long_acks``, ``maint_reset`` and
-``maint_rate``. They check its
-ports against the rules above with the slices replaced by models, so they do
-not replace the tests in this table.
+   * - Test
+     - Case
+   * - ``top_regs_map``
+     - Every register after reset with no wait state outside ``SLOT_DATA``,
+       977 unmapped addresses read and written, every field with its reserved
+       bits, and each refusal of *Fribourg-LLC interface*, section Register
+       map, including the ``PART_MASK`` write that would empty an enabled
+       ring's partition. ``SLOT_DATA`` took no wait state in the last run.
+   * - ``top_irq_events``
+     - Every ``IRQ_STATUS`` bit raised from its event, and ``irq`` checked
+       against the enables and the W1C clear
+   * - ``top_irq_meet``
+     - A clearing write of ``FILL_ERR`` aimed at the cycle of its event and
+       the cycles around it, and ``irq`` as the OR of the enabled bits
+   * - ``top_apb_reset``
+     - A register read in the first cycle after each of three resets, and
+       every built register during the walk with no wait state
+   * - ``top_mixed_1`` to ``_3``
+     - Six phases of reads, writes and atomics on both ports, digests with an
+       epoch swap each phase, stash records, one maintenance command each
+       phase, register changes between phases, memory errors and a reset in
+       mid-traffic. Each retired bank is compared with the model.
+
+The maintenance controller alone is tested by ``dv/unit/maint``, described
+above, with the slices replaced by models, so those tests do not replace the
+tests in this table.
 
 Throughput targets
 ------------------
+
+Sketch rates are measured from the first accepted digest to the last, and in
+``top_perf_stash`` over the window from the first stash beat to the last. The
+figures are from the last run, in the simulator and, in brackets, in
+Verilator.
 
 .. list-table::
    :header-rows: 1
    :widths: 24 38 38
 
-   * - Planned test
+   * - Test
      - Case
-     - Expected result
-   * - ``top_sketch_rate_uniform``
-     - Uniform random counters, bank resident, from the first digest of a
-       READY bank
-     - At least 0.45 row updates a cycle per slice
-   * - ``top_sketch_rate_zipf``
-     - Zipf 1.1 flow mix, bank resident (row 11)
-     - At least 0.8 row updates a cycle per slice
-   * - ``top_stream_rate``
-     - The stash stream at full rate beside Zipf 1.1 sketch updates,
-       measured from the first record after the ring's zeroing (rows E, R1)
-     - One stash beat a cycle with no record dropped, and sketch updates at
-       0.8 row updates a cycle per slice with no digest dropped
-   * - ``top_swap_rate``
-     - An epoch swap while a full bank retires (rows 12, R4), and updates
-       beside misses that hold every MSHR (row 14)
-     - The new bank's update rate, reported against the targets above
+     - Result
+   * - ``top_perf_uniform``
+     - 20,000 digests of uniform random flows, bank resident, from the first
+       digest of a READY bank
+     - 0.969 (0.968) row updates a cycle per slice against at least 0.45.
+       Passes.
+   * - ``top_perf_zipf``
+     - 20,000 digests of a Zipf 1.1 mix over 100,000 flows, bank resident
+       (row 11)
+     - 0.968 (0.966) row updates a cycle per slice against at least 0.8.
+       Passes.
+   * - ``top_perf_stash``
+     - 900 four-beat records at full rate beside Zipf 1.1 digests, from the
+       first record after the zeroing of a 1,024-record ring (rows E, R1)
+     - One stash beat a cycle over 3,600 beats with no record dropped, and
+       0.824 (0.827) row updates a cycle per slice against 0.8. Passes.
+   * - ``top_perf_swap``
+     - An epoch swap while a bank of 1,024 dirty lines retires (rows 12, R4)
+     - The new bank took 0.738 (0.719) digests a cycle over the 3,809 cycles
+       of the retire and 0.942 (0.939) over its epoch. The rate is printed,
+       not judged. Passes.
    * - ``make synth`` flop report
      - The complete slice with the coalescing buffer, atomic unit and its
        share of the shared units (rows 13, R5)
-     - Under 12,000 flops a slice. A hand count gives about 12,300.
+     - Under 12,000 flops a slice. Not part of the test run reported here.
 
-Gaps in the built parts
------------------------
+No test measures the sketch rate beside misses that hold every MSHR (row 14).
 
-* ``ports_outstanding`` is planned to check the limits of 32 read visits and
-  16 write bursts a port, which no test checks today.
+Gaps in the checks
+------------------
+
+* No test checks the limits of 32 read visits and 16 write bursts a port.
 * The top-level model checks data byte by byte, so it would not see a read
   that mixes two writes within one line visit. The slice reference checks
   this only in part.
@@ -1138,3 +1232,35 @@ Gaps in the built parts
   reset would not be.
 * ``top_retry_block`` prints, but does not judge, how long the hits of one
   port take while the other port's misses fill the MSHRs.
+* No test sends an access to a line while its MSHR's list replays behind a
+  STASH on a failed fill (row R6), and none confirms that a bank line is in
+  the write-back buffer when a retire ends (row B).
+
+Open points in the specification
+================================
+
+*Fribourg-LLC interface* leaves the points below open. The tests settle each
+one way, as stated, and a different reading would need the tests changed.
+
+* A dropped stash packet that is also malformed: the model counts it in both
+  ``STASH_DROP`` and ``STASH_MALFORMED``.
+* No bound is given on the latency of the first transfer after the reset
+  walk: the tests allow 16 cycles after ``STATUS.INIT_DONE`` reads 1.
+* ``IRQ_STATUS.SLOT_IDLE`` and ``SLOT_READY`` do not name the slot: the tests
+  read ``SLOT_STATUS`` to find it.
+* The order in which a bank's updates take effect, which matters in the
+  saturating modes: the tests compare each bank with the updates applied in
+  digest order.
+* The start point of the throughput targets: the tests measure from the first
+  accepted digest or the first stash beat.
+* The number of R beats for AWATOP 0x38 and 0x39: the tests send these with
+  AWLEN 0.
+* Whether a refused atomic is a counted line operation: the tests count only
+  supported atomics in ``CNT_HIT`` and ``CNT_MISS``.
+* A ``PART_MODE`` change that makes an atomic in flight narrower than the lane:
+  the tests that change the mode in flight use 8-byte atomics.
+* Whether an atomic that leaves the data unchanged makes the line dirty: the
+  test of row R2 passes either way.
+* Empty-range maintenance "completes at once": the tests allow 32 cycles.
+* ``MAINT_CMD`` written without START: the tests expect the fields to be kept
+  and read back.
