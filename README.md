@@ -46,7 +46,7 @@ header in `sw/` and the testbenches in `dv/`.
 The continuous-integration run, `.ci/run`, installs what it needs and calls
 
 ```
-make lint elab mutants test
+make lint elab mutants coverage test
 ```
 
 | Target | What it does |
@@ -55,7 +55,7 @@ make lint elab mutants test
 | `make test` | Every self-checking test in `dv/*/tests.txt` and `dv/unit/*/tests.txt`, in the simulator and then in Verilator, with assertions on and a random start state; tests in `dv/known_failures.txt` are reported as expected failures |
 | `make elab` | Synthesis reads the whole design and fails on a latch, a combinational loop, or an undriven or multiply driven net |
 | `make mutants` | Runs the deliberate test bugs of `dv/mutants/mutants.tsv`, each on a copy of `rtl/`, against its test |
-| `make coverage` | Runs every test of `make test` in Verilator with line and branch coverage and every flop started at zero, then reports the covered points of each file in `rtl/` (in `build/coverage/`). It fails below 90%. Exclusions and their reasons are in `dv/coverage_waivers.txt`. Not part of CI |
+| `make coverage` | Runs every test of `make test` in Verilator with line and branch coverage and every flop started at zero, then reports the covered points of each file in `rtl/` (in `build/coverage/`). It fails below 90%. Exclusions and their reasons are in `dv/coverage_waivers.txt`, which holds none today |
 | `make synth` | Full-size synthesis to ASAP7 with the SRAM macros: flops per slice and per block, worst paths (in `build/synth/`) |
 | `make model` | Model-checks the two Murphi models in `model/` (needs the Debian package `rumur`; not part of CI) |
 
@@ -78,20 +78,21 @@ are not written yet.
 | Flops of the whole block divided by four | under 12,000 | 11,492 | `make synth` |
 | Flops of a slice's coalescing buffer and lane ALU | none set (estimate 4,250) | 4,344 | `make synth` |
 | Worst setup slack at 400 MHz, slow corner, synthesis layout estimate | not negative | +83.6 ps | `make synth` |
+| Line coverage of the RTL | at least 90% | 99.8%, 605 of 606 points, none waived | `make coverage` |
+| Branch coverage of the RTL | at least 90% | 99.9%, 849 of 850 points, none waived | `make coverage` |
 | Deliberate test bugs killed | every one, at most two waived | 39 of 40 killed, 1 survived and waived (row 13, reason in `dv/mutants/waivers.txt`) | `make mutants` |
 | Message protocol model | no error | 7,814,388 states, no error | `make model` |
 | Pipeline protocol model | no error | 2,602,653 states, no error | `make model` |
 
 The per-unit flop counts are in *Fribourg-LLC architecture*, section Flops.
-The coverage figures and the protocol-model results were measured on the
-main path before the atomic unit and the engines were added, and have not
-been measured again.
+The protocol-model results were measured on the slice's protocol before the
+atomic unit and the engines were added, and the models have not been run
+again since.
 
 ## Known issues
 
 - `top_fill_bandwidth` fails: fills reach 12.3 GB/s against the required 16 GB/s, because the 256-bit memory read channel caps fills at 12.8 GB/s at 400 MHz.
-- Place and route, the equivalence check of the routed netlist, gate-level simulation and formal proofs have not been run, and their make targets do not exist yet. Coverage and formal proofs are not yet part of CI, although every unit now runs at the top level.
-- Line and branch coverage has not been measured on the complete design. The last figures (100.0% of lines and 99.8% of branches) are from the main path alone.
+- Place and route, the equivalence check of the routed netlist, gate-level simulation and formal proofs have not been run, and their make targets do not exist yet.
 - Timing is known only from the synthesis layout estimate. Its worst path (+83.6 ps) runs through the APB read multiplexer from `apb_penable` to `apb_prdata`. Before wide nets are buffered, synthesis reports -399 ps; these paths have not been shortened further.
 - The order tracker leaves a beat read from its slot RAM in the RAM's output register until the R register is free. The register-file models hold read data until the next read, but the macros' Liberty files do not state it.
 - No write-back entry is reserved for a maintenance op at issue. The slice cancels a CLEAN or CLEAN_INVALIDATE that finds no free entry and blocks the maintenance source, so the retire of a fully dirty bank lowers the digest rate to 0.738 a cycle while it runs (`top_perf_swap`).
@@ -100,5 +101,6 @@ been measured again.
 - A stash ring that ends exactly at 2^40 is zeroed up to its last line only, because the maintenance command's end line has 34 bits. That line is allocated by its first STASH, which costs one tag write.
 - The ingress checks an atomic's size against the partition's lane width when it decodes the AW, and the slice reads the partition's mode later. A `PART_MODEp` write between the two can apply a wider lane mode to an operand narrower than the lane. *Fribourg-LLC interface* asks you to change a mode only while none of the partition's atomics is outstanding.
 - While a fill beat is written, every data-stage write in the slice waits a cycle, because there is one write bus per line half.
+- The test plan's cover points are produced and, where the test says so, confirmed by named tests (*Fribourg-LLC test plan*, section Cover points). No functional coverage is collected, so `make coverage` does not count them.
 - Coverage figures come from Verilator, which counts a combinational block as covered whenever it evaluates, also on cycles with no op in its stage, and puts no points on continuous assignments.
 - The top-level reference model checks data byte by byte, so it would not see a read that mixes two writes within one line visit. The slice testbench checks this only partly.
