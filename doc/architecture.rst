@@ -412,9 +412,11 @@ in section Atomic and sketch arithmetic.
 The ALU sits in the second cycle of the data stage and writes its result into
 the entry's flops at the end of that cycle, so the next op on the same word
 reads the result straight from the entry. The unit thus takes one op a cycle,
-including back-to-back ops on one word. An AXI atomic takes its lane width and
-add mode from the partition's ``PART_MODEp`` at T2, and a sketch update from
-its argument. The operand is read from the pool's write-data RAM, from the
+including back-to-back ops on one word. Every op brings its lane width and add
+mode in its argument: an AXI atomic the partition's mode that the ingress
+checked it against, and a sketch update the mode of its slot. The slice never
+reads ``PART_MODEp``, so an atomic uses one mode even when the register is
+written while the atomic is in flight. The operand is read from the pool's write-data RAM, from the
 bank of the half that holds it. An AtomicLoad answers with one beat, the old
 256-bit half that holds its operand.
 
@@ -509,7 +511,9 @@ register. A half can take a new beat in the cycle its flit leaves, because the
 flit carries the old contents.
 
 Atomics are decoded and checked when the AW is taken, against the lane width
-of the partition in ``AWUSER``. A performed atomic becomes one ATOMIC flit in
+of the partition in ``AWUSER``. The partition's mode read for that check is
+kept with the burst and sent in the ATOMIC op's argument, and the slice
+performs the atomic in that mode. A performed atomic becomes one ATOMIC flit in
 the half that holds its operand, with the strobes of the operand's
 ``2^AWSIZE`` bytes whatever ``WSTRB`` holds. An AtomicLoad flit carries the
 read slot on offer, as a READ flit does, and a refused read burst waits while

@@ -124,6 +124,10 @@ the interrupt. ``tb_regs_header`` checks the C header of the register map.
        ``ports_atomic_full_rate``
      - Random bursts with many writes turned into atomics, mostly supported
        ones
+   * - ``ports_atomic_mode_churn``, ``ports_atomic_mode_churn_stall``
+     - Atomics while the partition modes change during traffic: each atomic
+       is checked and refused against the mode driven at its AW, and its
+       ATOMIC flit carries that mode
    * - ``ports_stream_write``, ``ports_stream_read``
      - 64 full-width bursts of eight beats must move at least 0.95 beat a
        cycle; 512 beats took 513 and 512 cycles
@@ -891,6 +895,10 @@ tests check results and AtomicLoad old values through the model.
    * - ``slice_amo_examples``
      - The examples of *Fribourg-LLC interface*, section Atomic and sketch
        arithmetic, with their values written out, and the sticky limits
+   * - ``slice_amo_carried_mode``
+     - Four AtomicLoads back to back on one word of one partition, each
+       carrying another mode, on a missing and then a resident line: each
+       result follows its own mode, with the values written out
    * - ``slice_cb_displace``
      - Buffer full, then an update that displaces a line, followed at once by
        a READ, an ATOMIC and a CLEAN_INVALIDATE of that line (row 1)
@@ -910,7 +918,11 @@ tests check results and AtomicLoad old values through the model.
    * - ``ports_atomic``, ``ports_atomic_backpressure``,
        ``ports_atomic_full_rate``
      - Random bursts with many writes turned into atomics: flits, R and B
-       beats and responses against the AXI rules
+       beats and responses against the AXI rules, and the mode each ATOMIC
+       flit carries
+   * - ``ports_atomic_mode_churn``, ``ports_atomic_mode_churn_stall``
+     - The same while partition modes change: each ATOMIC flit carries the
+       mode of its partition at its AW
    * - ``top_atomic``
      - Every supported ADD, SMAX and UMAX as AtomicStore and AtomicLoad, 1 to
        8 bytes, five lane modes, and a set of refused encodings and shapes

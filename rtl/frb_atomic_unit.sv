@@ -44,7 +44,6 @@ module frb_atomic_unit
     input  logic                 da_cb_d2_alu_valid,
     input  op_kind_e             da_cb_d2_kind,
     input  logic     [ARG_W-1:0] da_cb_d2_arg,
-    input  part_mode_t           da_cb_d2_mode,
     input  logic     [LINE_W-1:0] da_cb_d2_base,
     input  logic     [DATA_W-1:0] da_cb_d2_operand,
     output logic     [LINE_W-1:0] cb_da_d2_result,
@@ -195,13 +194,14 @@ module frb_atomic_unit
     end
   end
 
-  // Pick the word, operand and lanes of the op
+  // Pick the word, operand, lanes and mode of the op; an atomic brings the
+  // mode of its ingress check, a sketch update the mode of its slot
   assign amo_arg      = amo_arg_t'(da_cb_d2_arg);
   assign sketch_arg   = sketch_arg_t'(da_cb_d2_arg);
   assign is_sketch    = (da_cb_d2_kind == OP_SKETCH);
   assign offset       = is_sketch ? sketch_arg.offset : amo_arg.offset;
   assign word_sel     = offset[LINE_OFF_W-1:BYTE_SEL_W];
-  assign alu_mode     = is_sketch ? sketch_arg.mode : da_cb_d2_mode;
+  assign alu_mode     = is_sketch ? sketch_arg.mode : amo_arg.mode;
   assign old_word     = da_cb_d2_base[word_sel*WORD_W+:WORD_W];
   assign operand_word = da_cb_d2_operand[word_sel[HALF_WORD_SEL_W-1:0]*WORD_W+:WORD_W];
 

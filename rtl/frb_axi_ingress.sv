@@ -44,7 +44,7 @@ module frb_axi_ingress
     output logic      [SLICE_W-1:0] ing_xbar_req_slice,
     output req_flit_t               ing_xbar_req_flit,
 
-    // Lane modes for the atomic checks
+    // Partition modes for the atomic checks, carried in the ATOMIC op
     input part_mode_t [NUM_PARTS-1:0] regs_ing_part_mode
 );
 

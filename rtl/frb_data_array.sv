@@ -62,7 +62,6 @@ module frb_data_array
     output logic                  da_cb_d2_alu_valid,
     output op_kind_e              da_cb_d2_kind,
     output logic     [ ARG_W-1:0] da_cb_d2_arg,
-    output part_mode_t            da_cb_d2_mode,
     output logic     [LINE_W-1:0] da_cb_d2_base,
     output logic     [DATA_W-1:0] da_cb_d2_operand,
     input  logic     [LINE_W-1:0] cb_da_d2_result,
@@ -336,7 +335,6 @@ module frb_data_array
   assign da_cb_d2_alu_valid = op_valid_d2_q && op_d2_q.amo;
   assign da_cb_d2_kind      = op_d2_q.kind;
   assign da_cb_d2_arg       = op_d2_q.arg;
-  assign da_cb_d2_mode      = op_d2_q.mode;
   assign da_cb_d2_base      = base_line_d2;
   assign da_cb_d2_operand   = pool_da_wd_data[amo_arg_d2.offset[LINE_OFF_W-1]*DATA_W+:DATA_W];
   assign da_cb_d1_read      = op_fire_d1 && read_d1;

@@ -18,10 +18,8 @@ module frb_ing_wgather
     input  axi_w_t  skid_wgather_w,
     /* verilator lint_on UNUSEDSIGNAL */
 
-    // Lane widths for the atomic checks
-    /* verilator lint_off UNUSEDSIGNAL */  // the add mode is applied in the slice
+    // Partition modes: an atomic is checked against one and carries it
     input part_mode_t [NUM_PARTS-1:0] regs_wgather_part_mode,
-    /* verilator lint_on UNUSEDSIGNAL */
 
     // Order tracker: write entries and visit reports
     output logic                     wgather_trk_wr_valid,
@@ -66,6 +64,7 @@ module frb_ing_wgather
   logic                       burst_amo_q;
   logic                       burst_amo_load_q;
   amo_op_e                    burst_amo_op_q;
+  part_mode_t                 burst_amo_mode_q;
   logic     [   AXI_ID_W-1:0] burst_id_q;
   logic     [    BEATS_W-1:0] burst_rd_beats_q;
 
@@ -84,6 +83,7 @@ module frb_ing_wgather
   logic                       image_amo_q;
   logic                       image_amo_load_q;
   amo_op_e                    image_amo_op_q;
+  part_mode_t                 image_amo_mode_q;
   logic     [            1:0] image_amo_size_q;
   logic     [ LINE_OFF_W-1:0] image_offset_q;
   logic     [   AXI_ID_W-1:0] image_id_q;
@@ -106,6 +106,7 @@ module frb_ing_wgather
   logic                       aw_amo_shape;
   logic                       aw_amo;
   amo_op_e                    aw_amo_op;
+  part_mode_t                 aw_amo_mode;
   logic                       aw_err;
   logic                       aw_atom_rd;
   logic     [    BEATS_W-1:0] aw_rd_beats;
@@ -162,11 +163,13 @@ module frb_ing_wgather
     endcase
   end
 
-  // One beat of 1 to 8 aligned bytes, at least one lane of its partition
+  // One beat of 1 to 8 aligned bytes, at least one lane of its partition.
+  // The mode read here is the one the atomic carries to the slice.
+  assign aw_amo_mode = regs_wgather_part_mode[skid_wgather_aw.user];
   assign aw_amo_shape = (skid_wgather_aw.len == '0) && (skid_wgather_aw.size <= 3'd3) &&
       (skid_wgather_aw.burst == BURST_INCR) &&
       ((skid_wgather_aw.addr[LINE_OFF_W-1:0] & aw_size_mask) == '0) &&
-      (skid_wgather_aw.size >= {1'b0, regs_wgather_part_mode[skid_wgather_aw.user].lane_w});
+      (skid_wgather_aw.size >= {1'b0, aw_amo_mode.lane_w});
   assign aw_amo = aw_atomic && aw_amo_code && aw_amo_shape;
 
   always_comb begin
@@ -280,6 +283,7 @@ module frb_ing_wgather
       burst_amo_q      <= aw_amo;
       burst_amo_load_q <= (skid_wgather_aw.atop[5:4] == ATOP_LOAD);
       burst_amo_op_q   <= aw_amo_op;
+      burst_amo_mode_q <= aw_amo_mode;
       burst_id_q       <= skid_wgather_aw.id;
       burst_rd_beats_q <= aw_rd_beats;
     end else if (beat_fire) begin
@@ -351,6 +355,7 @@ module frb_ing_wgather
       image_amo_q      <= burst_amo_q;
       image_amo_load_q <= burst_amo_load_q;
       image_amo_op_q   <= burst_amo_op_q;
+      image_amo_mode_q <= burst_amo_mode_q;
       image_amo_size_q <= burst_size_q[1:0];
       image_offset_q   <= burst_addr_q[LINE_OFF_W-1:0];
       image_id_q       <= burst_id_q;
@@ -360,6 +365,7 @@ module frb_ing_wgather
   // Build the header shared by both flits
   always_comb begin
     image_amo_arg        = '0;
+    image_amo_arg.mode   = image_amo_mode_q;
     image_amo_arg.op     = image_amo_op_q;
     image_amo_arg.size   = image_amo_size_q;
     image_amo_arg.load   = image_amo_load_q;

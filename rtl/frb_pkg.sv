@@ -114,7 +114,8 @@ package frb_pkg;
   localparam int ARG_W = 32;
 
   typedef struct packed {
-    logic [ARG_W-12:0]     pad;
+    logic [ARG_W-16:0]     pad;
+    part_mode_t            mode;  // the mode of the ingress lane-width check
     amo_op_e               op;
     logic [1:0]            size;
     logic                  load;
@@ -202,7 +203,6 @@ package frb_pkg;
     logic [WBB_W-1:0]     wbb_id;
     logic [MSHR_W-1:0]    mshr_id;
     logic [ARG_W-1:0]     arg;
-    part_mode_t           mode;
   } dop_t;
 
   // Ingress to order tracker: one read visit, given a slot. An AtomicLoad

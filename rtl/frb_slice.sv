@@ -38,8 +38,7 @@ module frb_slice
     input  wb_rsp_t  mif_slc_b,
 
     // Configuration
-    input logic       [NUM_PARTS-1:0][NUM_WAYS-1:0] regs_slc_way_mask,
-    input part_mode_t [NUM_PARTS-1:0]               regs_slc_part_mode,
+    input logic [NUM_PARTS-1:0][NUM_WAYS-1:0] regs_slc_way_mask,
 
     // Reset walk: this slice done, and every slice done
     output logic slc_top_init_done,
@@ -154,7 +153,6 @@ module frb_slice
   logic                                  da_cb_d2_alu_valid;
   op_kind_e                              da_cb_d2_kind;
   logic     [      ARG_W-1:0]            da_cb_d2_arg;
-  part_mode_t                            da_cb_d2_mode;
   logic     [     LINE_W-1:0]            da_cb_d2_base;
   logic     [     DATA_W-1:0]            da_cb_d2_operand;
   logic     [     LINE_W-1:0]            cb_da_d2_result;
@@ -269,7 +267,6 @@ module frb_slice
       .tp_cb_t2_free_valid    (tp_cb_t2_free_valid),
       .tp_cb_t2_free_idx      (tp_cb_t2_free_idx),
       .regs_slc_way_mask      (regs_slc_way_mask),
-      .regs_slc_part_mode     (regs_slc_part_mode),
       .tp_slc_evt_hit         (tp_slc_evt_hit),
       .tp_slc_evt_miss        (tp_slc_evt_miss),
       .tp_slc_evt_drop        (tp_slc_evt_drop)
@@ -305,7 +302,6 @@ module frb_slice
       .da_cb_d2_alu_valid  (da_cb_d2_alu_valid),
       .da_cb_d2_kind       (da_cb_d2_kind),
       .da_cb_d2_arg        (da_cb_d2_arg),
-      .da_cb_d2_mode       (da_cb_d2_mode),
       .da_cb_d2_base       (da_cb_d2_base),
       .da_cb_d2_operand    (da_cb_d2_operand),
       .cb_da_d2_result     (cb_da_d2_result),
@@ -397,7 +393,6 @@ module frb_slice
       .da_cb_d2_alu_valid  (da_cb_d2_alu_valid),
       .da_cb_d2_kind       (da_cb_d2_kind),
       .da_cb_d2_arg        (da_cb_d2_arg),
-      .da_cb_d2_mode       (da_cb_d2_mode),
       .da_cb_d2_base       (da_cb_d2_base),
       .da_cb_d2_operand    (da_cb_d2_operand),
       .cb_da_d2_result     (cb_da_d2_result),

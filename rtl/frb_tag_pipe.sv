@@ -85,8 +85,7 @@ module frb_tag_pipe
     output logic [      CB_W-1:0]            tp_cb_t2_free_idx,
 
     // Configuration
-    input logic       [NUM_PARTS-1:0][NUM_WAYS-1:0] regs_slc_way_mask,
-    input part_mode_t [NUM_PARTS-1:0]               regs_slc_part_mode,
+    input logic [NUM_PARTS-1:0][NUM_WAYS-1:0] regs_slc_way_mask,
 
     // Events
     output logic tp_slc_evt_hit,
@@ -602,7 +601,6 @@ module frb_tag_pipe
     t2_dop.wbb_id           = wbb_tp_alloc_id;
     t2_dop.mshr_id          = mshr_tp_free_id;
     t2_dop.arg              = t2_op_q.hdr.arg;
-    t2_dop.mode             = regs_slc_part_mode[t2_op_q.hdr.part];
     t2_dop.cb_idx           = cb_way_idx[op_way];
 
     case (outcome)

@@ -592,7 +592,6 @@ module frb_top
         .mif_slc_b_valid   (mif_slc_b_valid[i]),
         .mif_slc_b         (mif_slc_b),
         .regs_slc_way_mask (regs_slc_way_mask),
-        .regs_slc_part_mode(regs_slc_part_mode),
         .slc_top_init_done (slc_top_init_done[i]),
         .top_slc_issue_en  (top_init_done_q),
         .slc_mnt_wbb_busy  (slc_mnt_wbb_busy[i]),

@@ -763,8 +763,8 @@ package frb_tb_slice_pkg;
     return sum & mask;
   endfunction
 
-  // Line after an ATOMIC or SKETCH op
-  function automatic line_t ref_update(input line_t old, input frb_tb_op op, input part_mode_t pmode);
+  // Line after an ATOMIC or SKETCH op, in the mode that the op carries
+  function automatic line_t ref_update(input line_t old, input frb_tb_op op);
     amo_arg_t amo;
     sketch_arg_t sk;
     part_mode_t mode;
@@ -776,7 +776,7 @@ package frb_tb_slice_pkg;
     longint a_raw;
     amo = amo_arg_t'(op.arg);
     sk = sketch_arg_t'(op.arg);
-    mode = (op.kind == OP_SKETCH) ? sk.mode : pmode;
+    mode = (op.kind == OP_SKETCH) ? sk.mode : amo.mode;
     lane_bytes = 1 << int'(mode.lane_w);
     first = int'(op.offset());
     count = (op.kind == OP_SKETCH) ? lane_bytes : (1 << int'(amo.size));
@@ -810,7 +810,6 @@ package frb_tb_slice_pkg;
     int updates_checked;
     int sketch_drops;
     int amo_errors;
-    part_mode_t part_mode[NUM_PARTS];
     longint mask_empty_last[NUM_PARTS];
 
     function new(input frb_tb_mem memory);
@@ -889,7 +888,7 @@ package frb_tb_slice_pkg;
           if (mnt.op == MNT_INVAL) report("INVALIDATE on a line of the exact reference");
         end
         OP_ATOMIC, OP_SKETCH: begin
-          value[op.la] = ref_update(old, op, part_mode[op.part]);
+          value[op.la] = ref_update(old, op);
           updates_checked++;
           if (op.wants_data()) begin
             h = int'(op.offset()) / (LINE_BYTES / HALVES);

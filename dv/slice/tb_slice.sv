@@ -44,7 +44,6 @@ module tb_slice
   logic mif_slc_b_valid;
   wb_rsp_t mif_slc_b;
   logic [NUM_PARTS-1:0][NUM_WAYS-1:0] regs_slc_way_mask;
-  part_mode_t [NUM_PARTS-1:0] regs_slc_part_mode;
   logic slc_top_init_done;
   logic top_slc_issue_en;
   logic [NUM_WBB-1:0] slc_mnt_wbb_busy;
@@ -77,7 +76,6 @@ module tb_slice
       .mif_slc_b_valid(mif_slc_b_valid),
       .mif_slc_b(mif_slc_b),
       .regs_slc_way_mask(regs_slc_way_mask),
-      .regs_slc_part_mode(regs_slc_part_mode),
       .slc_top_init_done(slc_top_init_done),
       .top_slc_issue_en(top_slc_issue_en),
       .slc_mnt_wbb_busy(slc_mnt_wbb_busy),
@@ -203,7 +201,7 @@ module tb_slice
   // Atomic, sketch, stash and maintenance ops
   task automatic amo(input int src, input la_t la, input int part, input amo_op_e amo_op,
                      input int size, input int offset, input bit load, input longint operand,
-                     output frb_tb_op op);
+                     input part_mode_t mode, output frb_tb_op op);
     amo_arg_t arg;
     line_t data;
     line_strb_t strb;
@@ -216,6 +214,7 @@ module tb_slice
     op = book.make_op(src, OP_ATOMIC, la, part, data, '0);
     op.strb = strb;
     arg = '0;
+    arg.mode = mode;
     arg.op = amo_op;
     arg.size = 2'(size);
     arg.load = load;
@@ -249,12 +248,6 @@ module tb_slice
     arg.op = mop;
     op.arg = ARG_W'(arg);
     src_q[src].push_back(op);
-  endtask
-
-  task automatic set_mode(input int part, input part_mode_t mode);
-    regs_slc_part_mode[part] <= mode;
-    exact.part_mode[part] = mode;
-    repeat (3) @(posedge clk);
   endtask
 
   task automatic set_mask(input int part, input logic [NUM_WAYS-1:0] mask);
@@ -809,9 +802,7 @@ module tb_slice
     rst_n = 1'b0;
     xbar_slc_req_valid = '0;
     for (int p = 0; p < NUM_PARTS; p++) begin
-      regs_slc_way_mask[p]  = ALL_WAYS;
-      regs_slc_part_mode[p] = part_mode_t'($urandom);
-      exact.part_mode[p] = regs_slc_part_mode[p];
+      regs_slc_way_mask[p] = ALL_WAYS;
     end
 
     if (!$value$plusargs("test=%s", test)) test = "random";
@@ -879,6 +870,7 @@ module tb_slice
       "amo_lanes": test_amo_lanes();
       "sketch_lanes": test_sketch_lanes();
       "amo_examples": test_amo_examples();
+      "amo_carried_mode": test_amo_carried_mode();
       "cb_displace": test_cb_displace();
       "cb_victim": test_cb_victim();
       "cb_fill_err": test_cb_fill_err();

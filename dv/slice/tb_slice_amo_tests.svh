@@ -63,7 +63,6 @@ task automatic test_amo_lanes();
   int burst;
   exact_lines(6, 3, 64'h300, 12, lines);
   foreach (MODES[m]) begin
-    set_mode(1, MODES[m]);
     lane = int'(MODES[m].lane_w);
     $display("tb_slice @%0d: atomics, lane %0d bits, mode %s", cycle, 8 << lane,
              MODES[m].add_mode.name());
@@ -76,7 +75,8 @@ task automatic test_amo_lanes();
           la = lines[$urandom_range(lines.size() - 1)];
           burst = $urandom_range(3, 1);
           for (int k = 0; k < burst; k++) begin
-            amo(1, la, 1, amo_op_e'(o), size, offset, 1'($urandom_range(1)), edge_operand(), op);
+            amo(1, la, 1, amo_op_e'(o), size, offset, 1'($urandom_range(1)), edge_operand(),
+                MODES[m], op);
             sizes++;
           end
           if ($urandom_range(9) == 0) wr(1, la, 1, edge_line(), random_strb(), op);
@@ -138,10 +138,7 @@ task automatic lane_case(input la_t la, input int width, input int offset, input
   end
   wr(1, la, 1, data, strb, op);
   if (use_sketch) sketch(1, la, 1, mode, offset, int'(operand), op);
-  else begin
-    set_mode(1, mode);
-    amo(1, la, 1, AMO_ADD, $clog2(width), offset, 1'b0, operand, op);
-  end
+  else amo(1, la, 1, AMO_ADD, $clog2(width), offset, 1'b0, operand, mode, op);
   rd(1, la, 1, op);
   wait_op(op, 4000, what);
   got = 0;
@@ -188,13 +185,78 @@ task automatic test_amo_examples();
   drain();
 endtask
 
+// Atomics of one partition back to back on one word, each carrying another
+// mode, as when PART_MODE1 changes between their ingress checks. Each result
+// follows the mode that its op carries. The values are worked out by hand from
+// the lane rules of the specification. The first round runs on a missing line,
+// whose atomics replay after the fill, the second on the resident line.
+task automatic test_amo_carried_mode();
+  part_mode_t modes[4];
+  longint operands[4];
+  longint values[5];
+  frb_tb_op op[4];
+  frb_tb_op final_rd;
+  frb_tb_op setup;
+  la_t lines[$];
+  line_t data;
+  line_strb_t strb;
+  longint got;
+  modes = '{
+      '{add_mode: ADD_WRAP, lane_w: LANE_8},
+      '{add_mode: ADD_SSAT, lane_w: LANE_16},
+      '{add_mode: ADD_USAT, lane_w: LANE_8},
+      '{add_mode: ADD_WRAP, lane_w: LANE_32}
+  };
+  // 8-bit wrap: ff+01, 00+00, ff+01, 7f+00
+  // 16-bit signed: 0000-7fff, 7f00+0100 saturates at 7fff
+  // 8-bit unsigned: 01+01, 80+ff saturates, ff is sticky, 7f+ff saturates
+  // 32-bit wrap: ffffff02+00ff0100 drops the carry
+  operands = '{64'h0001_0001, 64'h0100_8001, 64'hff01_ff01, 64'h00ff_0100};
+  values = '{64'h7fff_00ff, 64'h7f00_0000, 64'h7fff_8001, 64'hffff_ff02, 64'h00ff_0002};
+  exact_lines(14, 1, 64'h580, 1, lines);
+  for (int round = 0; round < 2; round++) begin
+    $display("tb_slice @%0d: four atomics in four modes on a %s line", cycle,
+             (round == 0) ? "missing" : "resident");
+    data = random_line();
+    strb = '0;
+    for (int k = 0; k < 4; k++) begin
+      data[(40+k)*8+:8] = 8'(values[0] >> (8 * k));
+      strb[40+k] = 1'b1;
+    end
+    wr(1, lines[0], 1, data, strb, setup);
+    for (int i = 0; i < 4; i++) begin
+      amo(1, lines[0], 1, AMO_ADD, 2, 40, 1'b1, operands[i], modes[i], op[i]);
+    end
+    rd(1, lines[0], 1, final_rd);
+    wait_op(final_rd, 4000, "read after the atomics");
+    for (int i = 0; i < 4; i++) begin
+      expect_resp(op[i], RESP_OKAY, "atomic in a carried mode");
+      got = 0;
+      for (int k = 0; k < 4; k++) got |= longint'(op[i].rdata[(40+k)*8+:8]) << (8 * k);
+      if (got != values[i]) begin
+        fail($sformatf("atomic %0d in mode %p returned %h, expected %h", i, modes[i], got,
+                       values[i]));
+      end
+    end
+    got = 0;
+    for (int k = 0; k < 4; k++) got |= longint'(final_rd.rdata[(40+k)*8+:8]) << (8 * k);
+    if (got != values[4]) begin
+      fail($sformatf("word after the atomics %h, expected %h", got, values[4]));
+    end else begin
+      $display("tb_slice @%0d: the word ends at %h", cycle, got);
+    end
+  end
+  drain();
+endtask
+
 // Buffer full, then an update that displaces a line, followed at once by a READ, an ATOMIC and a CLEAN_INVALIDATE of it
 task automatic test_cb_displace();
   frb_tb_op op;
   frb_tb_op after[$];
   la_t lines[$];
   la_t other;
-  set_mode(6, '{add_mode: ADD_WRAP, lane_w: LANE_32});
+  part_mode_t w32;
+  w32 = '{add_mode: ADD_WRAP, lane_w: LANE_32};
   set_mask(6, 16'h0010);
   for (int round = 0; round < 4; round++) begin
     lines.delete();
@@ -206,17 +268,17 @@ task automatic test_cb_displace();
       other = make_la((set_of(lines[0]) + 32) % SETS, 64'h6f0 + 64'(round));
       exact.add(other);
     end
-    for (int i = 0; i < 8; i++) amo(1, lines[i], 6, AMO_ADD, 2, 4 * i, 1'b0, 64'(i + 1), op);
+    for (int i = 0; i < 8; i++) amo(1, lines[i], 6, AMO_ADD, 2, 4 * i, 1'b0, 64'(i + 1), w32, op);
     drain();
     $display("tb_slice @%0d: buffer full, displacing line %h by %h", cycle, lines[0], other);
-    amo(1, other, 6, AMO_ADD, 2, 0, 1'b1, 64'd7, op);
+    amo(1, other, 6, AMO_ADD, 2, 0, 1'b1, 64'd7, w32, op);
     rd(1, lines[0], 6, op);
     after.push_back(op);
-    amo(1, lines[0], 6, AMO_ADD, 3, 8, 1'b1, 64'd3, op);
+    amo(1, lines[0], 6, AMO_ADD, 3, 8, 1'b1, 64'd3, w32, op);
     after.push_back(op);
     maint(4, lines[0], 6, MNT_CLEAN_INVAL, op);
     after.push_back(op);
-    amo(1, lines[0], 6, AMO_UMAX, 2, 12, 1'b1, 64'hffff_0000, op);
+    amo(1, lines[0], 6, AMO_UMAX, 2, 12, 1'b1, 64'hffff_0000, w32, op);
     rd(1, lines[0], 6, op);
     after.push_back(op);
     drain();
@@ -235,6 +297,8 @@ task automatic test_cb_victim();
   la_t w;
   la_t v;
   int set;
+  part_mode_t s16;
+  s16 = '{add_mode: ADD_SSAT, lane_w: LANE_16};
   set = 40;
   x = make_la(set, 64'h700);
   y = make_la(set, 64'h701);
@@ -246,35 +310,34 @@ task automatic test_cb_victim();
   exact.add(z);
   exact.add(w);
   exact.add(v);
-  set_mode(6, '{add_mode: ADD_SSAT, lane_w: LANE_16});
   set_mask(6, 16'h0004);
 
   // Clean buffered victim: the entry is dropped by T2 and the line misses again
-  amo(1, x, 6, AMO_ADD, 3, 16, 1'b0, 64'h0001_0002_0003_0004, op);
+  amo(1, x, 6, AMO_ADD, 3, 16, 1'b0, 64'h0001_0002_0003_0004, s16, op);
   maint(4, x, 6, MNT_CLEAN, op);
   drain();
   while (!mem.idle()) @(posedge clk);
   rd(0, y, 6, op);
   drain();
   rd(1, x, 6, op);
-  amo(1, x, 6, AMO_ADD, 1, 2, 1'b1, 64'h0005, op);
+  amo(1, x, 6, AMO_ADD, 1, 2, 1'b1, 64'h0005, s16, op);
   drain();
 
   // Dirty buffered victim of a FULL WRITE, of a STASH and of a ZERO
   wr(0, y, 6, random_line(), '1, op);
   rd(1, x, 6, op);
-  amo(1, x, 6, AMO_SMAX, 2, 20, 1'b1, 64'h7000_0000, op);
+  amo(1, x, 6, AMO_SMAX, 2, 20, 1'b1, 64'h7000_0000, s16, op);
   drain();
   stash(3, z, 6, random_line(), op);
   rd(1, x, 6, op);
-  amo(1, x, 6, AMO_ADD, 2, 24, 1'b0, 64'h1, op);
+  amo(1, x, 6, AMO_ADD, 2, 24, 1'b0, 64'h1, s16, op);
   drain();
   maint(0, w, 6, MNT_ZERO, op);
   drain();
   rd(1, x, 6, op);
 
   // Buffered line zeroed, then read
-  amo(1, v, 6, AMO_ADD, 2, 0, 1'b0, 64'h1, op);
+  amo(1, v, 6, AMO_ADD, 2, 0, 1'b0, 64'h1, s16, op);
   maint(0, v, 6, MNT_ZERO, op);
   rd(0, v, 6, op);
   drain();
@@ -287,16 +350,15 @@ task automatic test_cb_fill_err();
   la_t x;
   part_mode_t mode;
   mode = '{add_mode: ADD_WRAP, lane_w: LANE_16};
-  set_mode(1, mode);
   x = make_la(33, err_tag(64'h800));
   exact.add(x);
   mem.fill_err_n[x] = 1;
   mem.hold_r = 1;
-  amo(1, x, 1, AMO_ADD, 2, 4, 1'b1, 64'h10, op[0]);
+  amo(1, x, 1, AMO_ADD, 2, 4, 1'b1, 64'h10, mode, op[0]);
   sketch(1, x, 1, mode, 6, 100, op[1]);
-  amo(1, x, 1, AMO_UMAX, 3, 8, 1'b0, 64'h10, op[2]);
+  amo(1, x, 1, AMO_UMAX, 3, 8, 1'b0, 64'h10, mode, op[2]);
   stash(1, x, 1, random_line(), op[3]);
-  amo(1, x, 1, AMO_ADD, 2, 4, 1'b1, 64'h10, op[4]);
+  amo(1, x, 1, AMO_ADD, 2, 4, 1'b1, 64'h10, mode, op[4]);
   sketch(1, x, 1, mode, 6, -100, op[5]);
   rd(1, x, 1, op[6]);
   while (ar_count(x) == 0) @(posedge clk);
@@ -334,11 +396,12 @@ task automatic test_cb_hot_line();
   la_t hot;
   la_t others[$];
   int set;
+  part_mode_t w32;
+  w32 = '{add_mode: ADD_WRAP, lane_w: LANE_32};
   set = 44;
   hot = make_la(set, 64'h900);
   exact.add(hot);
   exact_lines(46, 8, 64'h910, 8, others);
-  set_mode(6, '{add_mode: ADD_WRAP, lane_w: LANE_32});
   set_mask(6, 16'h0100);
   hot_pair = 2 * (8 ^ ((set / 2) % NUM_WAYS)) + (set % 2);
   hot_row = set / 2;
@@ -351,12 +414,12 @@ task automatic test_cb_hot_line();
     hot_writes = 0;
     hot_count = 1;
     for (int i = 0; i < 100; i++) begin
-      if (i % 2 == 0) amo(1, hot, 6, AMO_ADD, 2, 4 * (i % 16), i % 3 == 0, 64'(i), op);
+      if (i % 2 == 0) amo(1, hot, 6, AMO_ADD, 2, 4 * (i % 16), i % 3 == 0, 64'(i), w32, op);
       else sketch(1, hot, 6, '{add_mode: ADD_WRAP, lane_w: LANE_16}, 2 * (i % 32), i - 50, op);
     end
     drain();
     // Displace it with updates to eight other lines
-    foreach (others[i]) amo(1, others[i], 6, AMO_ADD, 2, 0, 1'b0, 64'd1, op);
+    foreach (others[i]) amo(1, others[i], 6, AMO_ADD, 2, 0, 1'b0, 64'd1, w32, op);
     drain();
     hot_count = 0;
     $display("tb_slice @%0d: hot line round %0d, %0d macro reads and %0d macro writes", cycle,
@@ -380,8 +443,6 @@ task automatic run_cb_random(input int n_ops, input int n_sets, input int err_pc
   frb_tb_op op;
   int made;
   int part;
-  int lane;
-  for (int p = 0; p < NUM_PARTS; p++) set_mode(p, MODES[$urandom_range(8)]);
   regs_slc_way_mask[1] <= 16'h000f;
   regs_slc_way_mask[2] <= 16'h0030;
   regs_slc_way_mask[3] <= 16'h0100;
@@ -407,16 +468,18 @@ task automatic run_cb_random(input int n_ops, input int n_sets, input int err_pc
     if (src_q[1].size() < 4 && $urandom_range(99) < op_rate_pct) begin
       la = amo_lines[$urandom_range(amo_lines.size() - 1)];
       part = $urandom_range(4);
-      lane = int'(exact.part_mode[part].lane_w);
       case ($urandom_range(9))
         0: rd(1, la, part, op);
         1: wr(1, la, part, edge_line(), random_strb(), op);
         default: begin
+          // Any mode whose lanes fit, as the ingress allows; each op carries its own
+          part_mode_t mode;
           int size;
-          size = $urandom_range(3, lane);
+          mode = MODES[$urandom_range(8)];
+          size = $urandom_range(3, int'(mode.lane_w));
           amo(1, la, part, amo_op_e'($urandom_range(2)), size,
               (1 << size) * $urandom_range(LINE_BYTES / (1 << size) - 1), 1'($urandom_range(1)),
-              edge_operand(), op);
+              edge_operand(), mode, op);
         end
       endcase
       made++;

@@ -24,14 +24,22 @@ module frb_atomic_unit_chk
     input logic [      CB_W-1:0]                 tp_cb_t2_touch_idx,
     input logic                                  da_cb_d2_write,
     input logic                                  da_cb_d2_clean,
+    input logic                                  da_cb_d2_alu_valid,
+    input op_kind_e                              da_cb_d2_kind,
+    input logic [     ARG_W-1:0]                 da_cb_d2_arg,
     input logic                                  da_cb_d1_read,
     input logic [ SET_W_MAX-1:0]                 da_cb_d1_set,
     input logic [     WAY_W-1:0]                 da_cb_d1_way
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
-  logic duplicate;
-  logic stale_read;
+  logic     duplicate;
+  logic     stale_read;
+  /* verilator lint_off UNUSEDSIGNAL */  // only the mode and size are checked
+  amo_arg_t amo_arg;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign amo_arg = amo_arg_t'(da_cb_d2_arg);
 
   // Find one line in two entries, and an array read of a line that a dirty entry holds
   always_comb begin
@@ -69,6 +77,13 @@ module frb_atomic_unit_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     tp_cb_t2_touch_valid |-> valid_q[tp_cb_t2_touch_idx]);
 
+  // An atomic reaches the ALU with a legal mode whose lanes fit in its 2^size bytes
+  assert_atomic_mode :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    da_cb_d2_alu_valid && (da_cb_d2_kind == OP_ATOMIC) |->
+      (amo_arg.mode.lane_w != 2'd3) && (amo_arg.mode.add_mode != 2'd3) &&
+      (amo_arg.size >= amo_arg.mode.lane_w));
+
   // One ALU result or clean a cycle, into one entry
   assert_one_data_update :
   assert property (@(posedge clk) disable iff (!rst_n) !(da_cb_d2_write && da_cb_d2_clean));
@@ -92,6 +107,9 @@ bind frb_atomic_unit frb_atomic_unit_chk u_frb_atomic_unit_chk (
     .tp_cb_t2_touch_idx  (tp_cb_t2_touch_idx),
     .da_cb_d2_write      (da_cb_d2_write),
     .da_cb_d2_clean      (da_cb_d2_clean),
+    .da_cb_d2_alu_valid  (da_cb_d2_alu_valid),
+    .da_cb_d2_kind       (da_cb_d2_kind),
+    .da_cb_d2_arg        (da_cb_d2_arg),
     .da_cb_d1_read       (da_cb_d1_read),
     .da_cb_d1_set        (da_cb_d1_set),
     .da_cb_d1_way        (da_cb_d1_way)

@@ -138,6 +138,12 @@ module frb_axi_ingress_chk
       (req_amo.op inside {AMO_ADD, AMO_SMAX, AMO_UMAX}) &&
       ((req_amo.offset & ((6'd1 << req_amo.size) - 6'd1)) == '0) &&
       (ing_xbar_req_flit.strb == amo_strb));
+  // An atomic carries a legal mode whose lanes fit in its 2^size bytes
+  a_atomic_mode :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ing_xbar_req_valid && (ing_xbar_req_flit.hdr.kind == OP_ATOMIC) |->
+      (req_amo.mode.lane_w != 2'd3) && (req_amo.mode.add_mode != 2'd3) &&
+      (req_amo.size >= req_amo.mode.lane_w));
   a_full_means_all_strobes :
   assert property (@(posedge clk) disable iff (!rst_n)
     ing_xbar_req_valid && (ing_xbar_req_flit.hdr.kind == OP_WRITE) &&

@@ -19,6 +19,7 @@ module tb_ports;
     int                           kind;
     int                           user;
     int                           atop;
+    part_mode_t                   mode;
     bit                           lock;
     bit                           w_first;
     bit                           refused;
@@ -250,6 +251,7 @@ module tb_ports;
   int           max_delay;
   int           long_delay_pct;
   int           fixed_latency;
+  int           mode_churn_pct;
 
   // Scoreboard state
   burst_c       bursts          [         $];
@@ -284,6 +286,7 @@ module tb_ports;
   longint       r_last_cycle;
   int           r_beats;
   int           stream_rate;
+  int           mode_changes;
 
   // Slice model state
   typedef struct {
@@ -460,9 +463,25 @@ module tb_ports;
     return b;
   endfunction
 
+  function automatic part_mode_t random_mode();
+    return '{add_mode: add_mode_e'($urandom_range(2)), lane_w: lane_w_e'($urandom_range(2))};
+  endfunction
+
+  // An atomic whose AW is accepted and not yet given a write entry, which is
+  // when the ingress checks it against its partition's mode
+  function automatic bit atomic_undecided(int part);
+    foreach (alloc_order[i]) begin
+      if ((alloc_order[i].atop != 0) && (alloc_order[i].user == part)) return 1;
+    end
+    return 0;
+  endfunction
+
+  // The mode of the burst's partition at its AW: fixed for the test, or one
+  // for each burst when the modes change during traffic
   function automatic void add_burst(burst_c b);
     b.serial = bursts.size();
-    b.build(int'(regs_ing_part_mode[b.user].lane_w));
+    b.mode = (mode_churn_pct > 0) ? random_mode() : regs_ing_part_mode[b.user];
+    b.build(int'(b.mode.lane_w));
     if (b.is_write) begin
       random_data(b);
       b.gather();
@@ -643,6 +662,12 @@ module tb_ports;
       end else begin
         repeat ($urandom_range(max_delay)) @(negedge clk);
       end
+      // Give an atomic its mode once the atomics before it in its partition are checked
+      if ((mode_churn_pct > 0) && (b.atop != 0)) begin
+        while (atomic_undecided(b.user) && (phase == my_phase)) @(negedge clk);
+        if (regs_ing_part_mode[b.user] != b.mode) mode_changes++;
+        regs_ing_part_mode[b.user] = b.mode;
+      end
       if (phase != my_phase) return;
       axi_ing_aw_valid = 1'b1;
       axi_ing_aw.id    = b.id;
@@ -747,6 +772,21 @@ module tb_ports;
             fail($sformatf("write entry for ID %0h carries ID %0h", b.id, ing_trk_wr.id));
           end
         end
+      end
+    end
+  end
+
+  // Change the mode of a partition that no atomic waits on, none on offer on
+  // AW and none accepted and not yet checked, between the clock edges
+  always @(posedge clk) begin
+    if (rst_n && (mode_churn_pct > 0)) begin
+      int part;
+      #2;
+      part = $urandom_range(NUM_PARTS - 1);
+      if ((chance(mode_churn_pct) != 0) && !atomic_undecided(part) &&
+          !(axi_ing_aw_valid && (axi_ing_aw.atop != '0) && (int'(axi_ing_aw.user) == part))) begin
+        regs_ing_part_mode[part] = random_mode();
+        mode_changes++;
       end
     end
   end
@@ -934,16 +974,17 @@ module tb_ports;
     if ((longint'(f.hdr.la) != b.visit_la[v]) || (int'(f.hdr.part) != b.user) ||
         (int'(f.hdr.wr_tag) != b.entry) || f.hdr.full || (int'(f.half) != half) || !f.last ||
         (arg.op != b.amo_op) || (int'(arg.size) != b.size) || (arg.load != b.amo_load) ||
-        (int'(arg.offset) != int'(b.addr % 64))) begin
+        (int'(arg.offset) != int'(b.addr % 64)) || (arg.mode != b.mode)) begin
       fail($sformatf(
-           "%s: atomic flit la %0h part %0d tag %0d half %0d last %0d argument %h",
+           "%s: atomic flit la %0h part %0d tag %0d half %0d last %0d argument %h, mode at AW %p",
            b.describe(),
            f.hdr.la,
            f.hdr.part,
            f.hdr.wr_tag,
            f.half,
            f.last,
-           f.hdr.arg
+           f.hdr.arg,
+           b.mode
            ));
     end
     exp_strb = b.visit_strb[v][half*STRB_W+:STRB_W];
@@ -1284,6 +1325,8 @@ module tb_ports;
     if (!$value$plusargs("long_delay=%d", long_delay_pct)) long_delay_pct = 10;
     if (!$value$plusargs("latency=%d", fixed_latency)) fixed_latency = 0;
     if (!$value$plusargs("atomics=%d", atomic_pct)) atomic_pct = 6;
+    if (!$value$plusargs("mode_churn=%d", mode_churn_pct)) mode_churn_pct = 0;
+    mode_changes = 0;
     amo_id_next = 0;
     amo_flits   = 0;
 
@@ -1370,6 +1413,10 @@ module tb_ports;
 
     $display("tb_ports: %0d responses checked, %0d atomics sent to slices, %0d errors, %0d cycles",
              done_count, amo_flits, errors, cycle);
+    if (mode_churn_pct > 0) begin
+      $display("tb_ports: %0d partition mode changes", mode_changes);
+      if (mode_changes == 0) fail("no partition mode changed");
+    end
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin

@@ -99,7 +99,6 @@ again since.
 - The sketch rate beside the full stash stream (0.824 row updates a cycle per slice, `top_perf_stash`) clears its target of 0.8 by a small margin.
 - An engine's maintenance command is accepted only when it starts, so the engine holds it while it is queued. SLVERR acknowledgements of an engine's command (a ZERO by range that finds an empty mask) are not reported, because the engines have no error input.
 - A stash ring that ends exactly at 2^40 is zeroed up to its last line only, because the maintenance command's end line has 34 bits. That line is allocated by its first STASH, which costs one tag write.
-- The ingress checks an atomic's size against the partition's lane width when it decodes the AW, and the slice reads the partition's mode later. A `PART_MODEp` write between the two can apply a wider lane mode to an operand narrower than the lane. *Fribourg-LLC interface* asks you to change a mode only while none of the partition's atomics is outstanding.
 - While a fill beat is written, every data-stage write in the slice waits a cycle, because there is one write bus per line half.
 - The test plan's cover points are produced and, where the test says so, confirmed by named tests (*Fribourg-LLC test plan*, section Cover points). No functional coverage is collected, so `make coverage` does not count them.
 - Coverage figures come from Verilator, which counts a combinational block as covered whenever it evaluates, also on cycles with no op in its stage, and puts no points on continuous assignments.
