@@ -938,6 +938,11 @@ tests check results and AtomicLoad old values through the model.
    * - ``top_amo_mode``
      - Every lane mode in turn on one counter, then ``PART_MODE`` writes while
        eight atomics are in flight: each takes the old mode or the new one
+   * - ``top_amo_mode_race_1``, ``_2``
+     - 480 rounds of 1-, 2- and 4-byte atomics (and some of 8) from both ports
+       while ``PART_MODE`` switches lane width and add mode: each is performed
+       with the old mode, with the new one, or refused as narrower than the
+       lane of the mode it used, and the bytes beside it keep their values
    * - ``top_amo_displace``, ``top_amo_displace_maint``
      - A displacement aimed at eight lines in turn, with an AtomicLoad and a
        read right behind it, and a CLEAN_INVALIDATE in the second (row 1)

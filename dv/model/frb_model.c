@@ -198,6 +198,7 @@ static struct {
   int candidates_max;
   int amo_strict;
   int part_unsettled[NUM_PARTS];
+  int part_lanes[NUM_PARTS];
   uint64_t amo_old_checks;
   uint64_t amo_unpredicted;
   uint64_t counter_checks;
@@ -519,9 +520,9 @@ uint64_t frb_model_amo_alu(uint64_t old, uint64_t operand, int bytes, int op,
   return result;
 }
 
-/* Response that the atomic itself fixes, before its line is looked up */
-int frb_model_amo_resp(int atop, long long addr, int len, int size, int burst,
-                       int part) {
+/* Response that the atomic fixes for a given lane width in bits */
+static int amo_resp_width(int atop, long long addr, int len, int size,
+                          int burst, int width) {
   int type = (atop >> 4) & 3;
   int op = atop & 7;
   if (type != 1 && type != 2) return FRB_RESP_SLVERR;
@@ -530,16 +531,42 @@ int frb_model_amo_resp(int atop, long long addr, int len, int size, int burst,
     return FRB_RESP_SLVERR;
   if (len != 0 || size > 3 || burst != 1) return FRB_RESP_SLVERR;
   if ((uint64_t)addr % (1ULL << size)) return FRB_RESP_SLVERR;
-  if ((8 << size) < lane_bits(model.part_lane[part & (NUM_PARTS - 1)]))
-    return FRB_RESP_SLVERR;
+  if ((8 << size) < width) return FRB_RESP_SLVERR;
   return FRB_RESP_OKAY;
 }
 
-static int amo_refused(const txn_t *txn) {
-  return !model.amo_built ||
-         frb_model_amo_resp(txn->atop, (long long)txn->addr, txn->len,
-                            txn->size, txn->burst,
-                            txn->part) != FRB_RESP_OKAY;
+/* Response that the atomic itself fixes, before its line is looked up */
+int frb_model_amo_resp(int atop, long long addr, int len, int size, int burst,
+                       int part) {
+  return amo_resp_width(atop, addr, len, size, burst,
+                        lane_bits(model.part_lane[part & (NUM_PARTS - 1)]));
+}
+
+/* Tell whether the atomic is refused under one or every lane width that its
+   partition may apply. A partition being rewritten may apply several. */
+static int amo_refused_lanes(const txn_t *txn, int every) {
+  int part = txn->part & (NUM_PARTS - 1);
+  int lanes = model.part_lanes[part];
+  int lane;
+  int refused = every;
+  if (!model.amo_built) return 1;
+  if (!lanes) lanes = 1 << model.part_lane[part];
+  for (lane = 0; lane < 3; lane++) {
+    int r;
+    if (!((lanes >> lane) & 1)) continue;
+    r = amo_resp_width(txn->atop, (long long)txn->addr, txn->len, txn->size,
+                       txn->burst, lane_bits(lane)) != FRB_RESP_OKAY;
+    refused = every ? refused && r : refused || r;
+  }
+  return refused;
+}
+
+/* Refused whichever lane width applies */
+static int amo_refused(const txn_t *txn) { return amo_refused_lanes(txn, 1); }
+
+/* Refused under at least one lane width that may apply */
+static int amo_may_refuse(const txn_t *txn) {
+  return amo_refused_lanes(txn, 0);
 }
 
 /* Values a byte may hold at time t for a read that began at start */
@@ -954,7 +981,10 @@ void frb_model_init(int seed) {
   }
   model.amo_built = 1;
   model.amo_strict = 1;
-  for (p = 0; p < NUM_PARTS; p++) model.part_unsettled[p] = 0;
+  for (p = 0; p < NUM_PARTS; p++) {
+    model.part_unsettled[p] = 0;
+    model.part_lanes[p] = 1 << FRB_LANE_32;
+  }
   model.amo_old_checks = 0;
   model.amo_unpredicted = 0;
   model.counter_checks = 0;
@@ -982,6 +1012,8 @@ void frb_model_set_part(int part, int mask, int lane_w, int add_mode) {
   model.part_mask[part] = mask & 0xffff;
   model.part_lane[part] = lane_w;
   model.part_mode[part] = add_mode;
+  if (model.part_unsettled[part]) model.part_lanes[part] |= 1 << (lane_w & 3);
+  else model.part_lanes[part] = 1 << (lane_w & 3);
 }
 
 void frb_model_set_rd_err(long long la, int on) {
@@ -993,8 +1025,19 @@ void frb_model_set_amo_built(int on) { model.amo_built = on; }
 
 void frb_model_set_amo_strict(int on) { model.amo_strict = on; }
 
+/* While a partition is unsettled its atomics take any lane mode that it had
+   since, and their results are not predicted */
 void frb_model_set_part_unsettled(int part, int on) {
-  if (part >= 0 && part < NUM_PARTS) model.part_unsettled[part] = on;
+  if (part < 0 || part >= NUM_PARTS) return;
+  model.part_unsettled[part] = on;
+  model.part_lanes[part] = 1 << (model.part_lane[part] & 3);
+}
+
+/* Add a lane width that an unsettled partition's atomics may apply, ahead of
+   the register write that sets it */
+void frb_model_allow_part_lane(int part, int lane_w) {
+  if (part < 0 || part >= NUM_PARTS || !model.part_unsettled[part]) return;
+  model.part_lanes[part] |= 1 << (lane_w & 3);
 }
 
 /* ------------------------------------------------------------------ */
@@ -1453,6 +1496,8 @@ int frb_model_wr_resp(int handle, int resp, long long t) {
     if (amo_refused(txn)) {
       must_fail = 1;
       may_fail = 1;
+    } else if (amo_may_refuse(txn)) {
+      may_fail = 1;
     }
     if (txn->amo_ambiguous && model.amo_strict) {
       printf("frb_model: port %d id %02x addr %010" PRIx64
@@ -1536,6 +1581,7 @@ int frb_model_amo_rdata(int handle, int beat, const svBitVecVal *data,
   fail_class = amo_refused(txn) || txn->refused
                    ? 2
                    : visit_fail_class(txn, txn->addr >> 6, 0);
+  if (fail_class == 0 && amo_may_refuse(txn)) fail_class = 1;
   if (resp == FRB_RESP_OKAY && fail_class == 2) {
     printf("frb_model: port %d id %02x addr %010" PRIx64
            " atop %02x: RRESP OKAY where SLVERR is required\n",

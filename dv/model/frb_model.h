@@ -40,6 +40,7 @@ void frb_model_set_rd_err(long long la, int on);
 void frb_model_set_amo_built(int on);
 void frb_model_set_amo_strict(int on);
 void frb_model_set_part_unsettled(int part, int on);
+void frb_model_allow_part_lane(int part, int lane_w);
 
 /* Memory store behind m_axi */
 void frb_model_mem_read(long long la, int half, svBitVecVal *data);

@@ -1013,3 +1013,284 @@
     end
     final_check();
   endtask
+
+  // ------------------------------------------------------------------
+  // Narrow atomics racing PART_MODE writes
+  // ------------------------------------------------------------------
+
+  localparam int RACE_CYCLES = 3;
+
+  // Operand bytes of a one-beat atomic, from the lanes that its address selects
+  function longint unsigned amo_operand(frb_tb_txn txn);
+    longint unsigned operand;
+    int lane;
+    operand = 0;
+    lane = int'(txn.addr % (DATA_W / 8));
+    for (int b = 0; b < (1 << txn.size); b++) begin
+      operand |= longint'(txn.wdata[0][8*(lane+b)+:8]) << (8 * b);
+    end
+    return operand;
+  endfunction
+
+  // Outcome of an atomic under one lane mode: performed with its result, or refused
+  function void race_outcome(frb_tb_txn txn, longint unsigned old, int mode, output bit performed,
+                             output longint unsigned value);
+    int bytes;
+    longint unsigned mask;
+    bytes = 1 << txn.size;
+    mask = bytes == 8 ? '1 : (longint'(1) << (8 * bytes)) - 1;
+    performed = bytes >= lane_bytes(mode / 3);
+    value = performed ? frb_model_amo_alu(old, amo_operand(txn), bytes, int'(txn.atop[2:0]),
+                                          mode / 3, mode % 3) & mask : old;
+  endfunction
+
+  // Tell whether an atomic's responses and final bytes match one outcome
+  function bit race_matches(frb_tb_txn txn, longint unsigned old, bit performed,
+                            longint unsigned value, longint unsigned got);
+    logic [1:0] resp;
+    int lane;
+    longint unsigned loaded;
+    resp = performed ? RESP_OKAY : RESP_SLVERR;
+    if (!txn.got_b || txn.bresp != resp || got != value) return 0;
+    if (txn.atop[5:4] == 2'd1) return txn.rdata.size() == 0;
+    if (txn.rdata.size() != 1 || txn.rresp[0] != resp) return 0;
+    if (!performed) return 1;
+    lane   = int'(txn.addr % (DATA_W / 8));
+    loaded = 0;
+    for (int b = 0; b < (1 << txn.size); b++) begin
+      loaded |= longint'(txn.rdata[0][8*(lane+b)+:8]) << (8 * b);
+    end
+    return loaded == old;
+  endfunction
+
+  task test_amo_mode_race();
+    int ops[3] = '{0, 4, 6};
+    int rounds;
+    int part;
+    int first;
+    int second;
+    int mode_wait;
+    int size;
+    int slot_offset;
+    longint la;
+    logic [DATA_W-1:0] low;
+    logic [DATA_W-1:0] high;
+    byte unsigned init[LINE_BYTES];
+    byte unsigned seen[LINE_BYTES];
+    bit covered[LINE_BYTES];
+    frb_tb_txn txn;
+    frb_tb_txn read;
+    frb_tb_txn group[$];
+    longint unsigned old;
+    longint unsigned got;
+    longint unsigned old_value;
+    longint unsigned new_value;
+    bit old_performed;
+    bit new_performed;
+    bit is_old;
+    bit is_new;
+    bit slverr;
+    longint t_start;
+    longint t_end;
+    longint gap;
+    int checks_made;
+    int races;
+    int race_rounds;
+    int round_races;
+    int count_old;
+    int count_new;
+    int count_either;
+    int count_refused;
+    int count_bad;
+    int count_stale;
+    int count_stray;
+    int count_before;
+    int count_after;
+    int count_flight;
+    int by_size[4];
+
+    rounds = knob("rounds", 480);
+    checks_made = 0;
+    races = 0;
+    race_rounds = 0;
+    count_old = 0;
+    count_new = 0;
+    count_either = 0;
+    count_refused = 0;
+    count_bad = 0;
+    count_stale = 0;
+    count_stray = 0;
+    count_before = 0;
+    count_after = 0;
+    count_flight = 0;
+    by_size = '{0, 0, 0, 0};
+
+    // Quick turnaround on the address and response channels, so handshakes bunch up
+    for (int i = 0; i < 2; i++) begin
+      port[i].aw_gap_pct = 10;
+      port[i].aw_hold_pct = 5;
+      port[i].bready_pct = 90;
+      port[i].rready_pct = 90;
+    end
+
+    for (int round = 0; round < rounds; round++) begin
+      // Two modes, most often with different lane widths
+      part  = 1 + $urandom_range(NUM_PARTS - 2);
+      first = $urandom_range(8);
+      if ($urandom_range(3) != 0) begin
+        second = 3 * ((first / 3 + 1 + $urandom_range(1)) % 3) + $urandom_range(2);
+      end else begin
+        second = (first + 1 + $urandom_range(7)) % 9;
+      end
+      set_part(part, 16'hffff, first / 3, first % 3);
+
+      // A resident line of values near the lane limits
+      la = random_la();
+      for (int w = 0; w < 4; w++) begin
+        low[64*w+:64]  = edge_word($urandom_range(2));
+        high[64*w+:64] = edge_word($urandom_range(2));
+      end
+      do_txn(round % 2, data_line(la, 0, low, high));
+      for (int b = 0; b < LINE_BYTES; b++) begin
+        init[b] = b < 32 ? low[8*b+:8] : high[8*(b-32)+:8];
+        covered[b] = 0;
+      end
+
+      // One narrow atomic in each 8-byte slot, now and then an 8-byte one beside them
+      group.delete();
+      for (int slot = 0; slot < LINE_BYTES / 8; slot++) begin
+        size = $urandom_range(7) == 0 ? 3 : $urandom_range(2);
+        slot_offset = 8 * slot + (1 << size) * $urandom_range((8 >> size) - 1);
+        txn = amo_txn(la * LINE_BYTES + slot_offset,
+                      ($urandom_range(1) ? 'h10 : 'h20) | ops[$urandom_range(2)], size, part,
+                      edge_word($urandom_range(2)));
+        group.push_back(txn);
+        for (int b = 0; b < (1 << size); b++) covered[slot_offset+b] = 1;
+      end
+
+      // Send the atomics from both ports while PART_MODE is rewritten
+      mode_wait = $urandom_range(14);
+      frb_model_set_part_unsettled(part, 1);
+      fork
+        foreach (group[i]) begin
+          cycles($urandom_range(2));
+          amo_send($urandom_range(1), group[i]);
+        end
+        begin
+          cycles(mode_wait);
+          frb_model_allow_part_lane(part, second / 3);
+          t_start = now();
+          apb.write(REG_PART_MODE0 + APB_ADDR_W'(4 * part), 32'({2'(second % 3), 2'(second / 3)}),
+                    slverr);
+          t_end = now();
+          frb_model_set_part(part, 16'hffff, second / 3, second % 3);
+          expect_true(!slverr, $sformatf("PART_MODE%0d write of mode %0d refused", part, second));
+        end
+      join
+      wait_done(group);
+      frb_model_set_part_unsettled(part, 0);
+
+      // Read the line back
+      read = line_read(la, 0, $urandom_range(15));
+      do_txn($urandom_range(1), read);
+      expect_true(read.rresp[0] == RESP_OKAY && read.rresp[1] == RESP_OKAY, $sformatf(
+                  "read-back of line %09h failed", la));
+      for (int b = 0; b < LINE_BYTES; b++) seen[b] = 8'(line_bytes(read, b, 1));
+
+      // Bytes that no atomic covers keep their value
+      for (int b = 0; b < LINE_BYTES; b++) begin
+        if (covered[b]) continue;
+        checks_made++;
+        if (seen[b] != init[b]) begin
+          count_stray++;
+          if (count_stray <= 5) $display(
+              "round %0d: byte %0d of line %09h, outside every atomic, changed from %02h to %02h",
+              round, b, la, init[b], seen[b]);
+        end
+      end
+
+      // Each atomic: performed with the old mode, with the new one, or refused as too narrow
+      round_races = 0;
+      foreach (group[i]) begin
+        txn = group[i];
+        old = 0;
+        got = 0;
+        for (int b = 0; b < (1 << txn.size); b++) begin
+          old |= longint'(init[txn.addr%LINE_BYTES+b]) << (8 * b);
+          got |= longint'(seen[txn.addr%LINE_BYTES+b]) << (8 * b);
+        end
+        race_outcome(txn, old, first, old_performed, old_value);
+        race_outcome(txn, old, second, new_performed, new_value);
+        is_old = race_matches(txn, old, old_performed, old_value, got);
+        is_new = race_matches(txn, old, new_performed, new_value, got);
+        gap = txn.t_request - t_end;
+        if (gap >= -RACE_CYCLES && gap <= RACE_CYCLES) round_races++;
+        checks_made++;
+        by_size[txn.size]++;
+
+        // Complete before the write began: the old mode; handshake after it ended: the new one
+        if (txn.t_done <= t_start) begin
+          count_before++;
+          if (!is_old) begin
+            count_stale++;
+            if (count_stale <= 5) $display(
+                "round %0d: %s atop %02h, done before the PART_MODE write, did not use the old mode %0d",
+                round, txn.describe(), txn.atop, first);
+          end
+        end else if (txn.t_request > t_end) begin
+          count_after++;
+          if (!is_new) begin
+            count_stale++;
+            if (count_stale <= 5) $display(
+                "round %0d: %s atop %02h, sent after the PART_MODE write, did not use the new mode %0d",
+                round, txn.describe(), txn.atop, second);
+          end
+        end else begin
+          count_flight++;
+        end
+
+        if (!is_old && !is_new) begin
+          count_bad++;
+          if (count_bad <= 10) $display("%s", $sformatf(
+                      {"round %0d: %s atop %02h operand %0h on old %0h, AW %0d cycles from the ",
+                       "PART_MODE write of mode %0d over %0d: BRESP %0d, %0d R beats, final %0h; ",
+                       "old mode gives %s %0h, new mode %s %0h"},
+                      round, txn.describe(), txn.atop, amo_operand(txn), old, gap, second, first,
+                      txn.bresp, txn.rdata.size(), got, old_performed ? "performed" : "refused",
+                      old_value, new_performed ? "performed" : "refused", new_value));
+        end else if (is_old && is_new) begin
+          if (!old_performed) count_refused++;
+          else count_either++;
+        end else if (is_old) begin
+          if (!old_performed) count_refused++;
+          else count_old++;
+        end else begin
+          if (!new_performed) count_refused++;
+          else count_new++;
+        end
+      end
+      races += round_races;
+      if (round_races > 0) race_rounds++;
+    end
+
+    $display("[%0d] %0d rounds, %0d with a race, %0d atomics within %0d cycles of a PART_MODE write",
+             now(), rounds, race_rounds, races, RACE_CYCLES);
+    $display("[%0d] atomics of 1, 2, 4 and 8 bytes: %0d, %0d, %0d, %0d", now(), by_size[0],
+             by_size[1], by_size[2], by_size[3]);
+    $display("[%0d] outcomes: %0d old mode, %0d new mode, %0d either mode, %0d refused, %0d neither",
+             now(), count_old, count_new, count_either, count_refused, count_bad);
+    $display("[%0d] timing: %0d done before the write, %0d sent after it, %0d in flight across it",
+             now(), count_before, count_after, count_flight);
+    expect_true(count_bad == 0, $sformatf(
+                "%0d atomics beside a PART_MODE write matched neither the old nor the new mode",
+                count_bad));
+    expect_true(count_stale == 0, $sformatf(
+                "%0d atomics clear of a PART_MODE write did not use the mode in force", count_stale));
+    expect_true(count_stray == 0, $sformatf(
+                "%0d bytes outside every atomic changed", count_stray));
+    expect_true(checks_made > 0, "no atomic or byte checked");
+    expect_true(races > 0, "no atomic raced a PART_MODE write");
+    expect_true(count_refused > 0, "no atomic refused as narrower than its lane");
+    expect_true(count_old > 0 && count_new > 0, "the old and the new mode were not both seen");
+    final_check();
+  endtask

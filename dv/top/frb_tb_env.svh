@@ -1106,6 +1106,7 @@ class frb_tb_env;
       "top_amo_hot": test_amo_hot();
       "top_amo_random": test_amo_random();
       "top_amo_mode": test_amo_mode();
+      "top_amo_mode_race": test_amo_mode_race();
       "top_amo_displace": test_amo_displace(0);
       "top_amo_displace_maint": test_amo_displace(1);
       "top_amo_victim": test_amo_victim(0);

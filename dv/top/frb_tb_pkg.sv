@@ -22,6 +22,10 @@ package frb_tb_pkg;
     input int part,
     input int on
   );
+  import "DPI-C" function void frb_model_allow_part_lane(
+    input int part,
+    input int lane_w
+  );
   import "DPI-C" function void frb_model_mem_read(
     input longint la,
     input int half,
