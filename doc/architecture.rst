@@ -1006,8 +1006,9 @@ Flops
 The limit is 12,000 flops a slice outside the macros, read both as each slice
 instance and as the whole block divided by four. ``make synth`` reports both,
 and the per-unit figures below come from its report (``build/synth/flops.txt``)
-for the complete block. It gives 8,542 flops for the largest slice instance
-and 11,492 for the whole block divided by four, both under the limit.
+for the complete block. It gives 8,522 to 8,527 flops for the slice instances
+and 11,480 for the whole block divided by four, both under the limit. The
+slice lines give slice 0.
 
 .. list-table::
    :header-rows: 1
@@ -1021,10 +1022,10 @@ and 11,492 for the whole block divided by four, both under the limit.
      - 4,344
    * - Tag pipeline, with the 448-bit set held for the tag write
      - 850
-     - 816
+     - 812
    * - Data path registers and response queue
      - 900
-     - 807
+     - 795
    * - MSHRs, 16 x 55 bits and 24 next pointers of 5 bits
      - 1,000
      - 1,517
@@ -1033,17 +1034,17 @@ and 11,492 for the whole block divided by four, both under the limit.
      - 387
    * - Write-back buffer and slice control
      - 1,650
-     - 671
+     - 667
    * - Slice total
      - 9,850
-     - 8,542
+     - 8,522
    * - Order trackers, 2 x (32 read slots, 16 write entries, R register)
      - 4,100
      - 4,178
    * - Ingress units, 2 x (shared line image, one-entry AW, AR and W
        buffers)
      - 2,050
-     - 2,706
+     - 2,722
    * - Sketch engine, active H3 matrices and sign seeds (1,664), input and
        hash stages, slots, registers and the four slice queues (968)
      - 1,990
@@ -1065,21 +1066,21 @@ and 11,492 for the whole block divided by four, both under the limit.
      - 9
    * - Shared units, block total
      - 10,172
-     - 11,805
+     - 11,821
    * - Shared units, per slice
      - 2,543
-     - 2,951
+     - 2,955
    * - Slice with its share of the shared units
      - 12,393
-     - 11,492
+     - 11,480
 
 The first plan counted the sketch queues and the walkers in the slice. They
 are built in the sketch engine and the maintenance controller, so the slice's
-last line holds only the write-back buffer and a few flops of glue. The MSHRs
+last line holds only the write-back buffer. The MSHRs
 exceed their estimate by 517 flops and have not been cut. An ingress unit holds more than its estimate,
 chiefly the burst state of both channels, the visit register of the read
 splitter and the held header of the second flit. The margin to the limit is
-508 flops a slice. The cuts left for later are the read-slot fields used only
+520 flops a slice. The cuts left for later are the read-slot fields used only
 when R is sent, which can move into the slot RAM once the first beat of a slot
 is issued a cycle after its fields are read, and the active H3 matrices, which
 can be read from a RAM instead of flops.

@@ -205,8 +205,8 @@ Every named test is run by ``make test``.
      - Strobes and fields used after T2 go in RAM. Only the active slot's
        seeds stay in flops, and the other slot's are copied from a register
        file at the swap.
-     - ``make synth`` flop report on the complete block: 8,542 flops for the
-       largest slice instance and 11,492 for the whole block divided by four,
+     - ``make synth`` flop report on the complete block: 8,527 flops for the
+       largest slice instance and 11,480 for the whole block divided by four,
        both under the limit of 12,000. The op pool takes 387.
    * - 14
      - With every MSHR busy, a cancelled ingress op re-issues on every
@@ -391,8 +391,8 @@ Every named test is run by ``make test``.
        checked against the synthesis report. The estimate was over the
        limit, and the ingress units and order trackers were cut.
      - ``make synth`` flop report per unit, given beside each estimate in
-       *Fribourg-LLC architecture*, section Flops. The shared units take 2,951
-       flops a slice, and a slice with its share 11,492.
+       *Fribourg-LLC architecture*, section Flops. The shared units take 2,955
+       flops a slice, and a slice with its share 11,480.
    * - R6
      - A core READ misses a ring line and parks, a STASH merges behind it,
        and the fill fails. The STASH makes the line valid and
