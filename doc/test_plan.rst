@@ -313,19 +313,21 @@ it can be taken off the list.
 Deliberate test bugs
 --------------------
 
-``make mutants`` applies each of the 30 deliberate test bugs in
+``make mutants`` applies each of the 40 deliberate test bugs in
 ``dv/mutants/mutants.tsv`` to a copy of ``rtl/`` and runs the test named in
-its row. A bug counts as killed only when the testbench reports an error.
-A build error or a wall-clock time-out is not a kill. The last run of
-``make mutants`` killed 29, and row 13 survived. It is waived with its reason
-in ``dv/mutants/waivers.txt``.
+its row. The first 30 rows were drawn across the units of the main path, and
+rows 33 to 42 were added by a later draw from the atomic unit, the sketch and
+stash engines and maintenance. A bug counts as killed only when the testbench
+reports an error. A build error or a wall-clock time-out is not a kill. The
+last run of ``make mutants`` killed 39, and row 13 survived. It is waived with
+its reason in ``dv/mutants/waivers.txt``.
 
 Status
 ======
 
 The status column of the tables below gives the result of the last full
-``make test`` run of this build. All 366 runs of the 183 listed tests were
-made, 78 top-level, 42 slice and 63 unit tests in each simulator, and 364
+``make test`` run of this build. All 376 runs of the 188 listed tests were
+made, 80 top-level, 43 slice and 65 unit tests in each simulator, and 374
 passed. The two failures are the known failure below, in each simulator.
 
 .. list-table::
