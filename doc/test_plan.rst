@@ -315,9 +315,9 @@ Deliberate test bugs
 
 ``make mutants`` applies each of the 40 deliberate test bugs in
 ``dv/mutants/mutants.tsv`` to a copy of ``rtl/`` and runs the test named in
-its row. The first 30 rows were drawn across the units of the main path, and
-rows 33 to 42 were added by a later draw from the atomic unit, the sketch and
-stash engines and maintenance. A bug counts as killed only when the testbench
+its row. Rows 1 to 32 cover the units of the main path (rows 5 and 6 left the
+table because their lines were gone), and rows 33 to 42 were added by a later
+draw from the atomic unit, the sketch and stash engines and maintenance. A bug counts as killed only when the testbench
 reports an error. A build error or a wall-clock time-out is not a kill. The
 last run of ``make mutants`` killed 39, and row 13 survived. It is waived with
 its reason in ``dv/mutants/waivers.txt``.
