@@ -10,6 +10,8 @@ RTL_F := rtl/frb_rtl.f
 SIM_F := rtl/frb_sim.f
 LAYOUT_SETS := 64
 TEST_LISTS := $(wildcard dv/*/tests.txt dv/unit/*/tests.txt)
+FORMAL_PROOFS := $(wildcard formal/*.sby)
+FORMAL_TOOLS := sby yosys yosys-abc
 
 .DEFAULT_GOAL := all
 
@@ -17,7 +19,7 @@ include tools/flow.mk
 
 RUN_TESTS := dv/run_tests.sh --out $(BUILD)/test --jobs $(JOBS)
 
-.PHONY: all lint lint-lists test test-verilator elab synth mutants coverage model clean tools-check tool-versions
+.PHONY: all lint lint-lists test test-verilator elab synth mutants coverage model clean tools-check tool-versions formal
 
 all: lint test elab
 
@@ -61,10 +63,34 @@ synth:
 
 # Fail plainly when a tool is missing
 tools-check:
-	@for tool in make verilator slang $(TOOLS_USED); do \
+	@for tool in make verilator slang $(FORMAL_TOOLS) $(TOOLS_USED); do \
 	  command -v $$tool >/dev/null || { echo "$$tool is not on PATH"; exit 1; }; \
 	done
 	@echo "every tool is on PATH"
+
+# Every proof must pass; a failure, time-out, error or undecided result fails
+formal:
+	@[ -n "$(FORMAL_PROOFS)" ] || { echo "formal: no proofs in formal/"; exit 1; }
+	@for tool in $(FORMAL_TOOLS); do \
+	  command -v $$tool >/dev/null || { echo "formal: $$tool is not on PATH"; exit 1; }; \
+	done
+	@mkdir -p $(BUILD)/formal
+	@failed=0; \
+	for proof in $(FORMAL_PROOFS); do \
+	  name=$$(basename $$proof .sby); \
+	  log=$(abspath $(BUILD))/formal/$$name.log; \
+	  rm -rf $(BUILD)/formal/$$name; \
+	  (cd formal && sby -f -d $(abspath $(BUILD))/formal/$$name $$name.sby) >$$log 2>&1; rc=$$?; \
+	  if [ $$rc -eq 0 ] && grep -q 'DONE (PASS, rc=0)' $$log; then \
+	    echo "formal: $$name passed ($$(sed -n 's/.*Elapsed clock time.*(\([0-9]*\)).*/\1/p' $$log) s)"; \
+	  else \
+	    status=$$(grep -o 'DONE ([A-Z]*' $$log | tail -1 | cut -c7-); \
+	    echo "formal: $$name FAILED: $${status:-no result}, see $$log"; \
+	    failed=1; \
+	  fi; \
+	done; \
+	[ $$failed -eq 0 ] && echo "formal passed"; \
+	exit $$failed
 
 mutants:
 	dv/mutants/run_mutants.sh --sim $(SIM_RUN) --jobs $(JOBS) --out $(BUILD)/mutants
@@ -76,4 +102,4 @@ model:
 	$(MAKE) -C model
 
 clean:
-	rm -rf $(BUILD)/test $(BUILD)/synth $(BUILD)/mutants $(BUILD)/coverage
+	rm -rf $(BUILD)/test $(BUILD)/synth $(BUILD)/mutants $(BUILD)/coverage $(BUILD)/formal

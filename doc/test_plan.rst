@@ -273,7 +273,9 @@ lanes kept, saturating adds moving only toward the addend's sign, and max
 results that equal one input and lower nothing. The coalescing-buffer checker
 asserts that no line is in two entries and that no op reads a line from the
 macros while a dirty entry holds it. The stash engine and the maintenance
-controller have checkers of their own.
+controller have checkers of their own. The FIFO checker keeps its own copy of
+the entries and checks that each pop gives the oldest. The properties proved
+by ``make formal`` (section Formal proofs) are among these assertions.
 
 ``frb_sketch_chk`` adds 14 assertion statements for the sketch engine, some
 repeated for each slice or slot. They hold flits and maintenance commands
@@ -315,6 +317,77 @@ its row. A bug counts as killed only when the testbench reports an error.
 A build error or a wall-clock time-out is not a kill. The last run of
 ``make mutants`` killed 29, and row 13 survived. It is waived with its reason
 in ``dv/mutants/waivers.txt``.
+
+Formal proofs
+=============
+
+``make formal`` runs every SymbiYosys proof in ``formal/``, one ``.sby`` file
+each. A small wrapper module instantiates the unit, drives reset low in the
+first cycle only, holds the environment assumptions and states the properties
+as immediate or one-expression clocked assertions. All four proofs are full
+proofs (``mode prove``, ABC ``pdr``), not bounded checks. The target fails when
+a proof fails, errors, times out (240 s each) or ends undecided. Each property
+is also concurrent SVA in the unit's bound checker, so ``make test`` runs it
+in the simulator.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 44 40
+
+   * - Proof
+     - Properties
+     - Assumptions and size
+   * - ``fifo``
+     - ``frb_fifo``: each pop gives the next value pushed (in order, nothing
+       lost or duplicated); the count is pushes less pops, never above the
+       depth; ready and valid follow the count
+     - Depth 3, so the pointers wrap short of a power of two. Each push
+       carries its sequence number (3 bits); the FIFO does not look at data.
+       Checker: ``frb_fifo_chk``, bound in every FIFO
+   * - ``wbb``
+     - ``frb_wbb``: an allocation takes a free entry; an AW is sent only when
+       no older entry of its line is still in use; one AW per allocation,
+       after its line, with the allocated line address; the entries in use are
+       exactly those allocated and not yet freed; each B frees its entry and
+       nothing else frees one
+     - Allocation only while an entry is free; one line per entry after its
+       allocation; one B per AW, after it. Line addresses from four values
+       (two low bits), eight entries as in the design; the data RAM is the
+       register-file simulation model. Checker: ``frb_wbb_chk``
+       (``assert_alloc_free``, ``assert_aw_line_order``,
+       ``assert_aw_has_line``, ``assert_busy_by_alloc``,
+       ``assert_free_by_b``)
+   * - ``maint``
+     - ``frb_maint``: commands of all four origins complete in arrival order,
+       arrivals in one cycle in origin order, and none completes unless
+       queued; an origin holds at most one running and one queued command; a
+       queued command starts the cycle after an idle, enabled controller sees
+       it (bound 1)
+     - None beyond reset. The walkers' done and error outputs and the
+       empty-range test are cut free, so the proof covers any walker
+       behaviour. 4 sets. Checker: ``frb_maint_chk`` (``a_done_in_order``,
+       ``a_two_per_origin``, ``a_start_when_idle``)
+   * - ``maint_walker``
+     - ``frb_maint_walker``: done only once every op is acknowledged and the
+       write-back entries busy since the last acknowledgement (or the load)
+       have all been free once; ops only for a loaded command
+     - The controller loads an idle walker and clears it once done; the slice
+       acknowledges only ops it was given. 4 sets, slice 0. Checker:
+       ``frb_maint_chk`` states the same rules at the controller's ports
+       (``a_done_after_acks``, ``a_done_after_entries``, ``a_idle_quiet``)
+
+The four proofs take about 90 s on one core, most of it ``wbb``. They run
+one after another, and ``make formal`` writes each log to ``build/formal``. Each was
+shown to fail with a one-line fault planted in a copy of ``rtl/``: a FIFO read
+pointer that wraps one entry late, a write-back entry that forgets its older
+entries of the same line, a B that frees every entry, same-cycle maintenance
+arrivals queued in reverse origin order, an idle controller that waits while
+commands arrive, and a walker that skips its write-back snapshot or finishes
+with one acknowledgement open.
+
+The MSHRs, the op pool, the order tracker and the atomic unit have no proof
+yet. One MSHR per line is decided by the tag pipeline's allocation, so a
+proof of the MSHR unit alone would only restate its assumption.
 
 Status
 ======

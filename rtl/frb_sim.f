@@ -11,6 +11,7 @@ rtl/chk/frb_atomic_alu_chk.sv
 rtl/chk/frb_atomic_unit_chk.sv
 rtl/chk/frb_axi_ingress_chk.sv
 rtl/chk/frb_data_array_chk.sv
+rtl/chk/frb_fifo_chk.sv
 rtl/chk/frb_mem_if_chk.sv
 rtl/chk/frb_mshr_chk.sv
 rtl/chk/frb_op_pool_chk.sv

@@ -136,6 +136,18 @@ module frb_wbb_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     mif_wbb_b_valid |-> wbb_busy[mif_wbb_b_id] && w_sent_q[mif_wbb_b_id]);
 
+  // Nothing lost or duplicated: an entry comes into use only by its allocation,
+  // and leaves it only by its B
+  for (genvar e = 0; e < NUM_WBB; e++) begin : g_entry
+    assert_busy_by_alloc :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && !wbb_busy[e] |=>
+        wbb_busy[e] == $past(tp_wbb_alloc_valid && (wbb_tp_alloc_id == WBB_W'(e))));
+    assert_free_by_b :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && wbb_busy[e] |=> !wbb_busy[e] == $past(mif_wbb_b_valid && (mif_wbb_b_id == WBB_W'(e))));
+  end
+
 endmodule
 
 bind frb_wbb frb_wbb_chk u_frb_wbb_chk (

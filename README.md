@@ -46,7 +46,7 @@ header in `sw/` and the testbenches in `dv/`.
 The continuous-integration run, `.ci/run`, installs what it needs and calls
 
 ```
-make lint elab mutants test
+make lint elab mutants formal test
 ```
 
 | Target | What it does |
@@ -54,14 +54,14 @@ make lint elab mutants test
 | `make lint` | Verilator `-Wall` and slang on the full-size block and on the 64-set layout size |
 | `make test` | Every self-checking test in `dv/*/tests.txt` and `dv/unit/*/tests.txt`, in the simulator and then in Verilator, with assertions on and a random start state; tests in `dv/known_failures.txt` are reported as expected failures |
 | `make elab` | Synthesis reads the whole design and fails on a latch, a combinational loop, or an undriven or multiply driven net |
+| `make formal` | SymbiYosys proofs of `formal/*.sby` at small sizes: FIFO order, write-back buffer ordering and ownership, maintenance completion order, start bound and write-back drain. Any failed, timed-out or undecided proof fails |
 | `make mutants` | Runs the deliberate test bugs of `dv/mutants/mutants.tsv`, each on a copy of `rtl/`, against its test |
 | `make coverage` | Runs every test of `make test` in Verilator with line and branch coverage and every flop started at zero, then reports the covered points of each file in `rtl/` (in `build/coverage/`). It fails below 90%. Exclusions and their reasons are in `dv/coverage_waivers.txt`. Not part of CI |
 | `make synth` | Full-size synthesis to ASAP7 with the SRAM macros: flops per slice and per block, worst paths (in `build/synth/`) |
 | `make model` | Model-checks the two Murphi models in `model/` (needs the Debian package `rumur`; not part of CI) |
 
 The tools behind each step and their versions are described in
-`tools/README.rst`. Layout (`make pnr`) and formal proofs (`make formal`)
-are not written yet.
+`tools/README.rst`. Layout (`make pnr`) is not written yet.
 
 ## Measured results
 
@@ -78,6 +78,7 @@ are not written yet.
 | Flops of the whole block divided by four | under 12,000 | 11,492 | `make synth` |
 | Flops of a slice's coalescing buffer and lane ALU | none set (estimate 4,250) | 4,344 | `make synth` |
 | Worst setup slack at 400 MHz, slow corner, synthesis layout estimate | not negative | +83.6 ps | `make synth` |
+| Formal proofs at small sizes | every one proved, none bounded or undecided | 4 of 4 proved in about 90 s on one core | `make formal` |
 | Deliberate test bugs killed | every one, at most two waived | 39 of 40 killed, 1 survived and waived (row 13, reason in `dv/mutants/waivers.txt`) | `make mutants` |
 | Message protocol model | no error | 7,814,388 states, no error | `make model` |
 | Pipeline protocol model | no error | 2,602,653 states, no error | `make model` |
@@ -90,7 +91,8 @@ been measured again.
 ## Known issues
 
 - `top_fill_bandwidth` fails: fills reach 12.3 GB/s against the required 16 GB/s, because the 256-bit memory read channel caps fills at 12.8 GB/s at 400 MHz.
-- Place and route, the equivalence check of the routed netlist, gate-level simulation and formal proofs have not been run, and their make targets do not exist yet. Coverage and formal proofs are not yet part of CI, although every unit now runs at the top level.
+- Place and route, the equivalence check of the routed netlist and gate-level simulation have not been run, and their make targets do not exist yet. Coverage is not yet part of CI, although every unit now runs at the top level.
+- Formal proofs cover the FIFO, the write-back buffer and the maintenance controller and walkers only; the MSHRs, op pool, order tracker and atomic unit have none.
 - Line and branch coverage has not been measured on the complete design. The last figures (100.0% of lines and 99.8% of branches) are from the main path alone.
 - Timing is known only from the synthesis layout estimate. Its worst path (+83.6 ps) runs through the APB read multiplexer from `apb_penable` to `apb_prdata`. Before wide nets are buffered, synthesis reports -399 ps; these paths have not been shortened further.
 - The order tracker leaves a beat read from its slot RAM in the RAM's output register until the R register is free. The register-file models hold read data until the next read, but the macros' Liberty files do not state it.
