@@ -58,79 +58,28 @@ module frb_fv_maint
     done[ORG_SW]   = mnt_regs_done;
   end
 
-  // Each origin holds up to two commands, slot 0 the older; before_q[a][b] is set
-  // when the command in slot a arrived before the one in slot b
-  localparam int SLOTS = 2 * NUM_ORG;
+  // Arrival order, kept by the reference shared with the bound checker
+  logic any_done;
+  logic done_in_order;
+  logic overflow;
 
-  logic [SLOTS-1:0]            held_q;
-  logic [SLOTS-1:0][SLOTS-1:0] before_q;
-  logic [SLOTS-1:0]            held_d;
-  logic [SLOTS-1:0]            is_new;
-  logic [SLOTS-1:0][$clog2(SLOTS)-1:0] src;
-  logic [SLOTS-1:0][SLOTS-1:0] before_d;
-  logic                        any_done;
-  logic                        done_in_order;
-  logic                        overflow;
+  assign any_done = (done != '0);
 
-  always_comb begin
-    any_done      = 1'b0;
-    done_in_order = 1'b1;
-    overflow      = 1'b0;
-    held_d        = '0;
-    is_new        = '0;
-    for (int o = 0; o < NUM_ORG; o++) begin
-      // A completion takes the older command, which no held command may precede
-      if (done[o]) begin
-        any_done = 1'b1;
-        if (!held_q[2*o]) begin
-          done_in_order = 1'b0;
-        end
-        for (int x = 0; x < SLOTS; x++) begin
-          if (held_q[x] && before_q[x][2*o]) begin
-            done_in_order = 1'b0;
-          end
-        end
-      end
-      // Pop, then push behind
-      src[2*o]   = done[o] ? $clog2(SLOTS)'(2 * o + 1) : $clog2(SLOTS)'(2 * o);
-      src[2*o+1] = $clog2(SLOTS)'(2 * o + 1);
-      held_d[2*o]   = done[o] ? held_q[2*o+1] : held_q[2*o];
-      held_d[2*o+1] = done[o] ? 1'b0 : held_q[2*o+1];
-      if (arrive[o]) begin
-        if (!held_d[2*o]) begin
-          held_d[2*o] = 1'b1;
-          is_new[2*o] = 1'b1;
-        end else if (!held_d[2*o+1]) begin
-          held_d[2*o+1] = 1'b1;
-          is_new[2*o+1] = 1'b1;
-        end else begin
-          overflow = 1'b1;
-        end
-      end
-    end
-    for (int a = 0; a < SLOTS; a++) begin
-      for (int b = 0; b < SLOTS; b++) begin
-        if (is_new[a] && is_new[b]) begin
-          before_d[a][b] = (a / 2) < (b / 2);
-        end else if (is_new[b]) begin
-          before_d[a][b] = 1'b1;
-        end else if (is_new[a]) begin
-          before_d[a][b] = 1'b0;
-        end else begin
-          before_d[a][b] = before_q[src[a]][src[b]];
-        end
-      end
-    end
-  end
+  frb_maint_order_ref #(
+      .NUM_ORG(NUM_ORG)
+  ) u_order_ref (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .arrive       (arrive),
+      .done         (done),
+      .done_in_order(done_in_order),
+      .slot_overflow(overflow)
+  );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       waiting_q <= '0;
-      held_q    <= '0;
-      before_q  <= '0;
     end else begin
-      held_q   <= held_d;
-      before_q <= before_d;
       for (int o = 0; o < NUM_MNT_ORG; o++) begin
         if (arrive[o]) begin
           waiting_q[o] <= 1'b1;

@@ -148,21 +148,11 @@ module frb_maint_chk
     cover property (@(posedge clk) disable iff (!rst_n) mnt_org_cmd_done[o]);
   end
 
-  // Arrival order. Each origin holds up to two commands, slot 0 the older;
-  // before_q[a][b] is set when the command in slot a arrived before that in b.
-  localparam int SLOTS = 2 * NUM_ORG;
-  localparam int SLOT_W = $clog2(SLOTS);
-
-  logic [    NUM_ORG-1:0]            arrive;
-  logic [    NUM_ORG-1:0]            done;
-  logic [      SLOTS-1:0]            held_q;
-  logic [      SLOTS-1:0][SLOTS-1:0] before_q;
-  logic [      SLOTS-1:0]            held_d;
-  logic [      SLOTS-1:0]            is_new;
-  logic [      SLOTS-1:0][SLOT_W-1:0] slot_src;
-  logic [      SLOTS-1:0][SLOTS-1:0] before_d;
-  logic                              done_in_order;
-  logic                              slot_overflow;
+  // Arrival order, kept by the reference shared with the formal proof
+  logic [NUM_ORG-1:0] arrive;
+  logic [NUM_ORG-1:0] done;
+  logic               done_in_order;
+  logic               slot_overflow;
 
   always_comb begin
     for (int o = 0; o < NUM_MNT_ORG; o++) begin
@@ -172,64 +162,18 @@ module frb_maint_chk
     arrive[NUM_MNT_ORG] = regs_mnt_acc_valid && regs_mnt_acc.write && !mnt_regs_acc_err &&
         is_cmd_addr && regs_mnt_acc.strb[APB_DATA_W/8-1] && regs_mnt_acc.wdata[APB_DATA_W-1];
     done[NUM_MNT_ORG] = mnt_regs_done;
-
-    done_in_order = 1'b1;
-    slot_overflow = 1'b0;
-    held_d        = '0;
-    is_new        = '0;
-    for (int o = 0; o < NUM_ORG; o++) begin
-      // A completion takes the older command, which no held command may precede
-      if (done[o]) begin
-        if (!held_q[2*o]) begin
-          done_in_order = 1'b0;
-        end
-        for (int x = 0; x < SLOTS; x++) begin
-          if (held_q[x] && before_q[x][2*o]) begin
-            done_in_order = 1'b0;
-          end
-        end
-      end
-      // Pop, then push behind
-      slot_src[2*o]   = done[o] ? SLOT_W'(2 * o + 1) : SLOT_W'(2 * o);
-      slot_src[2*o+1] = SLOT_W'(2 * o + 1);
-      held_d[2*o]     = done[o] ? held_q[2*o+1] : held_q[2*o];
-      held_d[2*o+1]   = done[o] ? 1'b0 : held_q[2*o+1];
-      if (arrive[o]) begin
-        if (!held_d[2*o]) begin
-          held_d[2*o] = 1'b1;
-          is_new[2*o] = 1'b1;
-        end else if (!held_d[2*o+1]) begin
-          held_d[2*o+1] = 1'b1;
-          is_new[2*o+1] = 1'b1;
-        end else begin
-          slot_overflow = 1'b1;
-        end
-      end
-    end
-    for (int a = 0; a < SLOTS; a++) begin
-      for (int b = 0; b < SLOTS; b++) begin
-        if (is_new[a] && is_new[b]) begin
-          before_d[a][b] = (a / 2) < (b / 2);
-        end else if (is_new[b]) begin
-          before_d[a][b] = 1'b1;
-        end else if (is_new[a]) begin
-          before_d[a][b] = 1'b0;
-        end else begin
-          before_d[a][b] = before_q[slot_src[a]][slot_src[b]];
-        end
-      end
-    end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      held_q   <= '0;
-      before_q <= '0;
-    end else begin
-      held_q   <= held_d;
-      before_q <= before_d;
-    end
-  end
+  frb_maint_order_ref #(
+      .NUM_ORG(NUM_ORG)
+  ) u_order_ref (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .arrive       (arrive),
+      .done         (done),
+      .done_in_order(done_in_order),
+      .slot_overflow(slot_overflow)
+  );
 
   a_done_in_order :
   assert property (@(posedge clk) disable iff (!rst_n) any_done |-> done_in_order)
