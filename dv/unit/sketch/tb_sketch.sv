@@ -359,6 +359,27 @@ module tb_sketch;
     repeat (2) @(posedge clk);
   endtask
 
+  // Move a slot to RETIRING and expect its EPOCH marker in every slice
+  function automatic void start_retire(int slot, logic [63:0] digest);
+    model.state[slot] = ST_RETIRING;
+    model.markers_acked[slot] = 0;
+    retires++;
+    for (int row = 0; row < NUM_SLICES; row++) begin
+      exp_op_t op;
+      op = '{
+          kind: OP_EPOCH,
+          la: 0,
+          offset: 0,
+          incr: 0,
+          part: model.part(slot),
+          mode: model.mode[slot],
+          bank: slot,
+          digest: digest
+      };
+      expected[row].push_back(op);
+    end
+  endfunction
+
   // Turn an accepted digest into the expected ops; a swap to a slot that is not
   // READY holds the digest until the slot is ready or the engine is disabled
   task automatic digest_apply(logic [63:0] data);
@@ -385,23 +406,7 @@ module tb_sketch;
       end
       old = model.active();
       if (old >= 0) begin
-        model.state[old] = ST_RETIRING;
-        model.markers_acked[old] = 0;
-        retires++;
-        for (int row = 0; row < NUM_SLICES; row++) begin
-          exp_op_t op;
-          op = '{
-              kind: OP_EPOCH,
-              la: 0,
-              offset: 0,
-              incr: 0,
-              part: model.part(old),
-              mode: model.mode[old],
-              bank: old,
-              digest: data
-          };
-          expected[row].push_back(op);
-        end
+        start_retire(old, data);
       end
       model.state[model.next_slot] = ST_ACTIVE;
       model.next_slot = 1 - model.next_slot;
@@ -724,23 +729,7 @@ module tb_sketch;
     set_enable(1'b0);
     slot = model.active();
     if (slot >= 0) begin
-      model.state[slot] = ST_RETIRING;
-      model.markers_acked[slot] = 0;
-      retires++;
-      for (int row = 0; row < NUM_SLICES; row++) begin
-        exp_op_t op;
-        op = '{
-            kind: OP_EPOCH,
-            la: 0,
-            offset: 0,
-            incr: 0,
-            part: model.part(slot),
-            mode: model.mode[slot],
-            bank: slot,
-            digest: 0
-        };
-        expected[row].push_back(op);
-      end
+      start_retire(slot, 0);
       reg_write(REG_SLOT_CMD, 32'h2 | (32'(slot) << 4), 1'b0, "RETIRE");
       wait_state(slot, ST_IDLE);
     end
