@@ -1048,23 +1048,28 @@ module tb_stash;
     check_counters();
   endtask
 
-  // A transfer in the first cycle after the walk is accepted
-  task automatic test_first_cycle();
-    $display("[%0d] first cycle: transfers at the end of the reset walk", now);
-    // Ring disabled: the first packet is accepted and dropped
-    do_reset();
+  // Hold a beat through the walk and expect it taken in the walk's first cycle
+  task automatic beat_at_walk_end(logic [DATA_W-1:0] data, int wait_cycles, string message);
     tvalid = 1'b1;
-    tdata  = {8{32'hABCD_0123}};
+    tdata  = data;
     tlast  = 1'b0;
-    cycles(20);
+    cycles(wait_cycles);
     if (beats_in != 0) fail("beat taken before top_stash_en");
     @(negedge clk);
     top_en = 1'b1;
     @(posedge clk);
     #1;
-    if (beats_in != 1) fail("beat not taken in the first cycle of top_stash_en");
+    if (beats_in != 1) fail(message);
     @(negedge clk);
     tvalid = 1'b0;
+  endtask
+
+  // A transfer in the first cycle after the walk is accepted
+  task automatic test_first_cycle();
+    $display("[%0d] first cycle: transfers at the end of the reset walk", now);
+    // Ring disabled: the first packet is accepted and dropped
+    do_reset();
+    beat_at_walk_end({8{32'hABCD_0123}}, 20, "beat not taken in the first cycle of top_stash_en");
     send_packet(3, 0);
     if (ref_drop != 1) fail("first packet not dropped with the ring disabled");
 
@@ -1073,18 +1078,7 @@ module tb_stash;
     configure(64'h00_0000_8000, 3, 6);
     enable(6);
     wait_ready();
-    tvalid = 1'b1;
-    tdata  = {8{32'h5555_AAAA}};
-    tlast  = 1'b0;
-    cycles(10);
-    if (beats_in != 0) fail("beat taken before top_stash_en");
-    @(negedge clk);
-    top_en = 1'b1;
-    @(posedge clk);
-    #1;
-    if (beats_in != 1) fail("beat of an enabled ring not taken in the first cycle");
-    @(negedge clk);
-    tvalid = 1'b0;
+    beat_at_walk_end({8{32'h5555_AAAA}}, 10, "beat of an enabled ring not taken in the first cycle");
     send_packet(3, 0);
     wait_drain();
     if (prod_seen != 1) fail("first record not written");
