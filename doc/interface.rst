@@ -640,7 +640,7 @@ Summary
      - ``MAINT_END_HI``
      - RW
      - 0x00000000
-     - Range end, address bits 39:32
+     - Range end, address bits 40:32
    * - 0x114
      - ``MAINT_STATUS``
      - RO
@@ -779,8 +779,14 @@ are in flight during the write may use the old or the new mask.
 
 A mask of zero is allowed. A miss in a partition with an empty mask cannot
 allocate (see `Errors`_). The write is refused with PSLVERR when it would
-leave the stash ring's partition with an empty mask while ``STASH_CTRL.ENABLE``
-is set.
+leave one of these partitions with an empty mask:
+
+* the stash ring's partition, while ``STASH_CTRL.ENABLE`` is set or the
+  zeroing of the ring's range started by an enable has not finished,
+* the partition of a sketch slot (``GEOMETRY.PART``) whose state is not IDLE.
+
+The block's own ZERO commands, which clear an armed bank or a newly enabled
+ring, therefore always find a partition that can allocate.
 
 PART_MODEp
 ----------
@@ -859,8 +865,8 @@ SLOT_CMD
      - The slot the command applies to
 
 The register reads zero. ARM is refused with PSLVERR unless the slot is IDLE,
-the mask of the slot's partition is not zero, the slot's bank ends below
-2^40 (base plus bank size less than 2^40), and the slot is not a count-sketch slot on a partition whose add mode
+the mask of the slot's partition is not zero, the slot's bank ends at or
+below 2^40 (base plus bank size not above 2^40), and the slot is not a count-sketch slot on a partition whose add mode
 is unsigned saturate. RETIRE is refused unless the slot is ACTIVE and
 ``SKETCH_CTRL.ENABLE`` is clear. Section `Epochs and slots`_ describes what
 each command does.
@@ -1079,7 +1085,10 @@ MAINT_START and MAINT_END
 
 The range is [start, end) in bytes. ``MAINT_START_LO`` and ``MAINT_END_LO``
 hold address bits 31:6 in their bits 31:6, and bits 5:0 read zero.
-``MAINT_START_HI`` and ``MAINT_END_HI`` hold address bits 39:32 in bits 7:0.
+``MAINT_START_HI`` holds address bits 39:32 in bits 7:0. ``MAINT_END_HI``
+holds address bits 40:32 in bits 8:0, so that a range can end at 2^40 and
+cover the last line of the address space. When bit 8 is set the end is 2^40,
+whatever the other end bits hold, and they read back as written.
 A range with end not above start is empty, and a command on it completes at
 once without touching a line.
 
@@ -1426,8 +1435,9 @@ A typical sequence is:
 #. To flush the last epoch without starting a new one, clear
    ``SKETCH_CTRL.ENABLE`` and issue ``SLOT_CMD`` RETIRE for the ACTIVE slot.
 
-Keep the mask of a slot's partition non-zero from ARM until the slot is IDLE
-again, keep the two slots' banks apart, and do not write a bank through AXI
+The block refuses a ``PART_MASKp`` write that would empty the mask of a
+slot's partition from ARM until the slot is IDLE again. Keep the two slots'
+banks apart, and do not write a bank through AXI
 between its ARM and the end of its retire. If you break these rules, every
 operation still acts atomically on its line, but the bank's counters need not
 hold the exact sums of their updates or a saturation value (see
