@@ -9,6 +9,7 @@ const
   OPS_PER_SRC : 2;
   NUM_OPS : NUM_SRCS * OPS_PER_SRC;
   DA_DEPTH : 2;
+  NUM_CB : 2;
   VAL_MOD : 8;
 
 type
@@ -16,6 +17,7 @@ type
   way_t : 0 .. NUM_WAYS - 1;
   mshr_t : 0 .. NUM_MSHRS - 1;
   wbb_t : 0 .. NUM_WBB - 1;
+  cb_t : 0 .. NUM_CB - 1;
   src_t : 0 .. NUM_SRCS - 1;
   op_t : 0 .. NUM_OPS - 1;
   seq_t : 0 .. OPS_PER_SRC;
@@ -24,13 +26,13 @@ type
   da_count_t : 0 .. DA_DEPTH;
   rank_t : 0 .. NUM_WBB - 1;
 
-  kind_t : enum { K_READ, K_WRITE, K_FULL, K_CLEAN, K_CLEAN_INVAL };
+  kind_t : enum { K_READ, K_UPDATE, K_CLEAN, K_INVAL, K_CLEAN_INVAL };
   tag_state_t : enum { T_INVALID, T_CLEAN, T_DIRTY };
   op_state_t : enum { OP_QUEUED, OP_PARKED, OP_DATA, OP_DONE };
   mshr_state_t : enum { M_VICTIM, M_SEND, M_SENT, M_REPLAY };
   wbb_state_t : enum { W_FREE, W_WAIT_DATA, W_HOLD, W_SENT };
   block_t : enum { B_NONE, B_MSHR, B_WBB };
-  action_t : enum { A_NONE, A_READ, A_WRITE, A_ACK, A_ERROR };
+  action_t : enum { A_NONE, A_READ, A_UPDATE, A_MAINT, A_ACK, A_ERROR };
 
   op_rec : record
     state : op_state_t;
@@ -72,6 +74,17 @@ type
     op : op_t;
     way : way_t;
     line : line_t;
+    wr_line : boolean;
+    cb_hit : boolean;
+    cb_idx : cb_t;
+  end;
+
+  cb_rec : record
+    valid : boolean;
+    way : way_t;
+    dirty : boolean;
+    data_way : way_t;
+    data : val_t;
   end;
 
   rd_msg_rec : record
@@ -102,6 +115,8 @@ var
   data : array [way_t] of val_t;
   mshrs : array [mshr_t] of mshr_rec;
   wbb : array [wbb_t] of wbb_rec;
+  cb : array [cb_t] of cb_rec;
+  cb_lru : cb_t;
 
   da_queue : array [0 .. DA_DEPTH - 1] of dop_rec;
   da_count : da_count_t;
@@ -129,13 +144,65 @@ begin
   return o % OPS_PER_SRC;
 end;
 
-function new_value(k : kind_t; old : val_t; o : op_t) : val_t;
+function is_maint(k : kind_t) : boolean;
 begin
-  if k = K_WRITE then
-    return (old + 1) % VAL_MOD;
-  else
-    return (o + 2) % VAL_MOD;
-  endif;
+  return k = K_CLEAN | k = K_INVAL | k = K_CLEAN_INVAL;
+end;
+
+function buffered(w : way_t) : boolean;
+begin
+  return exists e : cb_t do cb[e].valid & cb[e].way = w endexists;
+end;
+
+function cb_of(w : way_t) : cb_t;
+begin
+  for e : cb_t do
+    if cb[e].valid & cb[e].way = w then
+      return e;
+    endif;
+  endfor;
+  error "way not buffered";
+end;
+
+-- Take the lowest free entry, else the least recently used
+function cb_take_id() : cb_t;
+begin
+  for e : cb_t do
+    if !cb[e].valid then
+      return e;
+    endif;
+  endfor;
+  return cb_lru;
+end;
+
+procedure cb_touch(e : cb_t);
+begin
+  cb_lru := (e + 1) % NUM_CB;
+end;
+
+procedure cb_free(e : cb_t);
+begin
+  cb[e].valid := false;
+  undefine cb[e].way;
+end;
+
+-- Line as memory will hold it once the write-back entries drain
+function mem_view(l : line_t) : val_t;
+var v : val_t;
+    r : rank_t;
+    found : boolean;
+begin
+  v := mem[l];
+  found := false;
+  for e : wbb_t do
+    if (wbb[e].state = W_HOLD | wbb[e].state = W_SENT) & wbb[e].line = l
+       & (!found | wbb[e].rank > r) then
+      v := wbb[e].data;
+      r := wbb[e].rank;
+      found := true;
+    endif;
+  endfor;
+  return v;
 end;
 
 function hit_way_valid(l : line_t) : boolean;
@@ -264,6 +331,8 @@ begin
   undefine d;
   d.to_wbb := false;
   d.victim_done := false;
+  d.wr_line := false;
+  d.cb_hit := false;
   d.action := A_NONE;
 end;
 
@@ -317,6 +386,80 @@ begin
   d.op := o;
   d.way := w;
   d.line := ops[o].line;
+  ops[o].state := OP_DATA;
+  push_dop(d);
+end;
+
+-- Hit of a READ or UPDATE on way w: a buffered line is served from its
+-- entry, and an update on a line that is not buffered takes an entry
+procedure hit_op(o : op_t; w : way_t);
+var d : dop_rec;
+    k : kind_t;
+    e : cb_t;
+begin
+  k := ops[o].kind;
+  clear_dop(d);
+  d.op := o;
+  d.way := w;
+  d.line := ops[o].line;
+  switch k
+  case K_READ:
+    d.action := A_READ;
+  case K_UPDATE:
+    d.action := A_UPDATE;
+  endswitch;
+  if k != K_READ then
+    tags[w].state := T_DIRTY;
+  endif;
+  if buffered(w) then
+    e := cb_of(w);
+    d.cb_hit := true;
+    d.cb_idx := e;
+    if k = K_UPDATE then
+      d.wr_line := true;
+    endif;
+    cb_touch(e);
+  elsif k = K_UPDATE then
+    e := cb_take_id();
+    cb[e].valid := true;
+    cb[e].way := w;
+    d.cb_idx := e;
+    cb_touch(e);
+  endif;
+  ops[o].state := OP_DATA;
+  push_dop(d);
+end;
+
+-- Maintenance on a resident line; the caller has checked for a write-back entry
+procedure maint_op(o : op_t; w : way_t);
+var d : dop_rec;
+    k : kind_t;
+    e : wbb_t;
+begin
+  k := ops[o].kind;
+  clear_dop(d);
+  d.action := A_MAINT;
+  d.op := o;
+  d.way := w;
+  d.line := ops[o].line;
+  if buffered(w) then
+    d.cb_hit := true;
+    d.cb_idx := cb_of(w);
+  endif;
+  if tags[w].state = T_DIRTY & k != K_INVAL then
+    alloc_wbb(ops[o].line, e);
+    d.to_wbb := true;
+    d.wbb := e;
+    d.wr_line := d.cb_hit & k = K_CLEAN;
+    tags[w].state := T_CLEAN;
+  endif;
+  if k != K_CLEAN then
+    tags[w].state := T_INVALID;
+    undefine tags[w].line;
+    if d.cb_hit then
+      cb_free(d.cb_idx);
+    endif;
+  endif;
   ops[o].state := OP_DATA;
   push_dop(d);
 end;
@@ -381,6 +524,12 @@ begin
     undefine w_chan[e].data;
     b_chan[e] := false;
   endfor;
+  undefine cb;
+  for e : cb_t do
+    cb[e].valid := false;
+    cb[e].dirty := false;
+  endfor;
+  cb_lru := 0;
   undefine da_queue;
   da_count := 0;
   for l : line_t do
@@ -404,12 +553,13 @@ ruleset s : src_t; v : way_t do
       e : wbb_t;
       d : dop_rec;
       needs_victim : boolean;
+      c : cb_t;
   begin
     o := s * OPS_PER_SRC + head[s];
     k := ops[o].kind;
     l := ops[o].line;
-    needs_victim := !pending_valid(l) & !hit_way_valid(l) & (k = K_READ | k = K_WRITE | k = K_FULL)
-                    & any_allowed(s) & (k = K_FULL | mshr_free_valid());
+    needs_victim := !pending_valid(l) & !hit_way_valid(l) & !is_maint(k)
+                    & any_allowed(s) & mshr_free_valid();
     -- Let only one victim choice run the other outcomes
     if (needs_victim & !victim_ok(s, v)) | (!needs_victim & v != 0) then
       return;
@@ -417,7 +567,7 @@ ruleset s : src_t; v : way_t do
 
     if pending_valid(l) then
       m := pending_mshr(l);
-      if k = K_CLEAN | k = K_CLEAN_INVAL then
+      if is_maint(k) then
         cancel(s, B_MSHR);
       else
         park(o, m);
@@ -426,48 +576,24 @@ ruleset s : src_t; v : way_t do
 
     elsif hit_way_valid(l) then
       w := hit_way(l);
-      switch k
-      case K_READ:
-        send_to_data(o, A_READ, w);
+      if !is_maint(k) then
+        hit_op(o, w);
         retire(s);
-      case K_WRITE, K_FULL:
-        tags[w].state := T_DIRTY;
-        send_to_data(o, A_WRITE, w);
+      elsif tags[w].state = T_DIRTY & k != K_INVAL & !wbb_free_valid() then
+        cancel(s, B_WBB);
+      else
+        maint_op(o, w);
         retire(s);
-      case K_CLEAN, K_CLEAN_INVAL:
-        if tags[w].state = T_DIRTY & !wbb_free_valid() then
-          cancel(s, B_WBB);
-        else
-          clear_dop(d);
-          if tags[w].state = T_DIRTY then
-            alloc_wbb(l, e);
-            d.to_wbb := true;
-            d.wbb := e;
-          endif;
-          if k = K_CLEAN then
-            tags[w].state := T_CLEAN;
-          else
-            tags[w].state := T_INVALID;
-            undefine tags[w].line;
-          endif;
-          d.action := A_ACK;
-          d.op := o;
-          d.way := w;
-          d.line := l;
-          ops[o].state := OP_DATA;
-          push_dop(d);
-          retire(s);
-        endif;
-      endswitch;
+      endif;
 
-    elsif k = K_CLEAN | k = K_CLEAN_INVAL then
+    elsif is_maint(k) then
       send_to_data(o, A_ACK, 0);
       retire(s);
 
     elsif !any_allowed(s) then
       cancel(s, B_MSHR);
 
-    elsif k != K_FULL & !mshr_free_valid() then
+    elsif !mshr_free_valid() then
       cancel(s, B_MSHR);
 
     elsif tags[v].state = T_DIRTY & !wbb_free_valid() then
@@ -475,6 +601,15 @@ ruleset s : src_t; v : way_t do
 
     else
       clear_dop(d);
+      -- A buffered victim leaves the buffer; a dirty one is read from its entry
+      if tags[v].state != T_INVALID & buffered(v) then
+        c := cb_of(v);
+        if tags[v].state = T_DIRTY then
+          d.cb_hit := true;
+          d.cb_idx := c;
+        endif;
+        cb_free(c);
+      endif;
       if tags[v].state = T_DIRTY then
         alloc_wbb(tags[v].line, e);
         d.to_wbb := true;
@@ -485,23 +620,17 @@ ruleset s : src_t; v : way_t do
       d.line := l;
       d.op := o;
       tags[v].line := l;
-      if k = K_FULL then
-        tags[v].state := T_DIRTY;
-        d.action := A_WRITE;
-        ops[o].state := OP_DATA;
-      else
-        m := mshr_free();
-        mshrs[m].valid := true;
-        mshrs[m].state := M_VICTIM;
-        mshrs[m].line := l;
-        mshrs[m].way := v;
-        mshrs[m].failed := false;
-        mshrs[m].count := 0;
-        park(o, m);
-        tags[v].state := (k = K_READ) ? T_CLEAN : T_DIRTY;
-        d.victim_done := true;
-        d.mshr := m;
-      endif;
+      m := mshr_free();
+      mshrs[m].valid := true;
+      mshrs[m].state := M_VICTIM;
+      mshrs[m].line := l;
+      mshrs[m].way := v;
+      mshrs[m].failed := false;
+      mshrs[m].count := 0;
+      park(o, m);
+      tags[v].state := (k = K_READ) ? T_CLEAN : T_DIRTY;
+      d.victim_done := true;
+      d.mshr := m;
       push_dop(d);
       retire(s);
     endif;
@@ -515,8 +644,6 @@ ruleset m : mshr_t do
   ==>
   var o : op_t;
       w : way_t;
-      e : wbb_t;
-      d : dop_rec;
   begin
     alias ms : mshrs[m] do
       o := ms.head;
@@ -535,32 +662,13 @@ ruleset m : mshr_t do
           tags[w].state := T_INVALID;
           undefine tags[w].line;
         endif;
-      elsif ops[o].kind = K_READ then
-        send_to_data(o, A_READ, w);
-      elsif ops[o].kind = K_CLEAN | ops[o].kind = K_CLEAN_INVAL then
+      elsif is_maint(ops[o].kind) then
         -- Only reached if maintenance were parked; a replay cannot cancel
-        assert tags[w].state != T_DIRTY | wbb_free_valid() "maintenance replay lacks a write-back entry";
-        clear_dop(d);
-        if tags[w].state = T_DIRTY then
-          alloc_wbb(ops[o].line, e);
-          d.to_wbb := true;
-          d.wbb := e;
-        endif;
-        if ops[o].kind = K_CLEAN then
-          tags[w].state := T_CLEAN;
-        else
-          tags[w].state := T_INVALID;
-          undefine tags[w].line;
-        endif;
-        d.action := A_ACK;
-        d.op := o;
-        d.way := w;
-        d.line := ops[o].line;
-        ops[o].state := OP_DATA;
-        push_dop(d);
+        assert tags[w].state != T_DIRTY | ops[o].kind = K_INVAL | wbb_free_valid()
+          "maintenance replay lacks a write-back entry";
+        maint_op(o, w);
       else
-        tags[w].state := T_DIRTY;
-        send_to_data(o, A_WRITE, w);
+        hit_op(o, w);
       endif;
       ms.count := ms.count - 1;
       if ms.count = 0 then
@@ -580,6 +688,14 @@ rule "data array"
 ==>
 var d : dop_rec;
     o : op_t;
+    k : kind_t;
+    base : val_t;
+    result : val_t;
+    is_copy : boolean;
+    is_evict : boolean;
+    is_drop : boolean;
+    is_update : boolean;
+    is_take : boolean;
 begin
   d := da_queue[0];
   for j : 0 .. DA_DEPTH - 2 do
@@ -588,9 +704,23 @@ begin
   undefine da_queue[DA_DEPTH - 1];
   da_count := da_count - 1;
 
+  -- Line from the entry or the array, when the op reads it
+  if d.cb_hit then
+    base := cb[d.cb_idx].data;
+  elsif d.to_wbb | d.action = A_READ | d.action = A_UPDATE then
+    base := data[d.way];
+  endif;
+  o := d.op;
+  k := ops[o].kind;
+  is_copy := d.cb_hit & d.action = A_MAINT & (k = K_CLEAN | k = K_CLEAN_INVAL);
+  is_evict := d.cb_hit & d.to_wbb & !is_copy;
+  is_drop := is_evict | (d.cb_hit & d.action = A_MAINT & (k = K_INVAL | k = K_CLEAN_INVAL));
+  is_update := d.cb_hit & d.wr_line & !is_evict & !is_copy;
+  is_take := d.action = A_UPDATE & !d.cb_hit;
+
   if d.to_wbb then
     assert wbb[d.wbb].state = W_WAIT_DATA "line for a write-back entry not waiting";
-    wbb[d.wbb].data := data[d.way];
+    wbb[d.wbb].data := base;
     wbb[d.wbb].state := W_HOLD;
   endif;
   if d.victim_done then
@@ -602,20 +732,51 @@ begin
 
   switch d.action
   case A_READ:
-    assert data[d.way] = golden[d.line] "read does not return the latest write";
-    complete(d.op);
-  case A_WRITE:
-    o := d.op;
-    if ops[o].kind = K_WRITE then
-      assert data[d.way] = golden[d.line] "partial write merges into stale data";
+    assert base = golden[d.line] "read does not return the latest write";
+    complete(o);
+  case A_UPDATE:
+    assert base = golden[d.line] "update applied to stale data";
+    golden[d.line] := (golden[d.line] + 1) % VAL_MOD;
+    result := golden[d.line];
+    complete(o);
+  case A_MAINT:
+    -- INVALIDATE discards dirty data, so the line's value is what memory will hold
+    if k = K_INVAL then
+      golden[d.line] := mem_view(d.line);
+    else
+      assert mem_view(d.line) = golden[d.line] "clean leaves memory behind the latest write";
     endif;
-    golden[d.line] := new_value(ops[o].kind, golden[d.line], o);
-    data[d.way] := golden[d.line];
+    if d.wr_line then
+      result := base;
+    endif;
     complete(o);
   case A_ACK, A_ERROR:
-    complete(d.op);
+    complete(o);
   case A_NONE:
   endswitch;
+
+  -- One array write: the op's own line, or the line that a take displaces
+  if d.wr_line & !is_update then
+    data[d.way] := result;
+  endif;
+  if is_take & cb[d.cb_idx].dirty then
+    data[cb[d.cb_idx].data_way] := cb[d.cb_idx].data;
+  endif;
+  if is_update | is_take then
+    cb[d.cb_idx].data := result;
+    cb[d.cb_idx].dirty := true;
+  endif;
+  if is_take then
+    cb[d.cb_idx].data_way := d.way;
+  endif;
+  if is_copy then
+    cb[d.cb_idx].dirty := false;
+  endif;
+  if is_drop then
+    cb[d.cb_idx].dirty := false;
+    undefine cb[d.cb_idx].data;
+    undefine cb[d.cb_idx].data_way;
+  endif;
 end;
 
 -- MSHR sends its read once no write-back entry holds the line
@@ -752,12 +913,29 @@ invariant "parked ops are exactly the listed ones"
          endexists
      endforall);
 
+invariant "buffered line resident"
+  forall e : cb_t do
+    cb[e].valid -> tags[cb[e].way].state != T_INVALID
+  endforall;
+
+invariant "at most one buffer entry a line"
+  forall a : cb_t do forall b : cb_t do
+    (a != b & cb[a].valid & cb[b].valid) -> cb[a].way != cb[b].way
+  endforall endforall;
+
 invariant "memory and cache agree when idle"
   all_done() ->
-    forall l : line_t do
+    (forall e : cb_t do cb[e].valid -> cb[e].data_way = cb[e].way endforall)
+    & forall l : line_t do
       (exists w : way_t do tags[w].state != T_INVALID & tags[w].line = l endexists)
         ? (forall w : way_t do (tags[w].state != T_INVALID & tags[w].line = l) ->
-             (data[w] = golden[l] & (tags[w].state = T_CLEAN -> mem[l] = golden[l])) endforall)
+             ((exists e : cb_t do cb[e].valid & cb[e].way = w endexists)
+                ? (forall e : cb_t do (cb[e].valid & cb[e].way = w) ->
+                     (cb[e].data = golden[l] & (!cb[e].dirty -> data[w] = golden[l]))
+                   endforall)
+                : data[w] = golden[l])
+             & (tags[w].state = T_CLEAN -> mem[l] = golden[l])
+           endforall)
         : mem[l] = golden[l]
     endforall;
 

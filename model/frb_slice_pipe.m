@@ -9,6 +9,7 @@ const
   OPS_SRC1 : 2;
   OPS_MAX : 2;
   NUM_OPS : OPS_SRC0 + OPS_SRC1;
+  NUM_CB : 1;
   VAL_MOD : 4;
 
 type
@@ -16,6 +17,7 @@ type
   way_t : 0 .. NUM_WAYS - 1;
   half_t : 0 .. 1;
   mshr_t : 0 .. NUM_MSHRS - 1;
+  cb_t : 0 .. NUM_CB - 1;
   src_t : 0 .. NUM_SRCS - 1;
   op_t : 0 .. NUM_OPS - 1;
   seq_t : 0 .. OPS_MAX;
@@ -23,13 +25,13 @@ type
   val_t : 0 .. VAL_MOD - 1;
   line_val_t : array [half_t] of val_t;
 
-  kind_t : enum { K_READ, K_WRITE, K_FULL, K_CLEAN_INVAL };
+  kind_t : enum { K_READ, K_FULL, K_UPDATE, K_CLEAN, K_INVAL, K_CLEAN_INVAL };
   tag_state_t : enum { T_INVALID, T_CLEAN, T_DIRTY };
   op_state_t : enum { OP_QUEUED, OP_PARKED, OP_DATA, OP_DONE };
   mshr_state_t : enum { M_VICTIM, M_SEND, M_SENT, M_BEAT1, M_FILLED, M_REPLAY };
   wbb_state_t : enum { W_FREE, W_WAIT_DATA, W_HOLD, W_SENT };
   block_t : enum { B_NONE, B_MSHR, B_WBB };
-  action_t : enum { A_NONE, A_READ, A_WRITE, A_ACK, A_ERROR };
+  action_t : enum { A_NONE, A_READ, A_FULL, A_UPDATE, A_MAINT, A_ACK, A_ERROR };
 
   tag_rec : record
     state : tag_state_t;
@@ -54,6 +56,7 @@ type
     plru : way_t;
     line_match : array [mshr_t] of boolean;
     set_match : array [mshr_t] of boolean;
+    cb_match : array [cb_t] of boolean;
   end;
 
   dop_rec : record
@@ -64,6 +67,17 @@ type
     action : action_t;
     op : op_t;
     way : way_t;
+    wr_line : boolean;
+    cb_hit : boolean;
+    cb_idx : cb_t;
+  end;
+
+  cb_rec : record
+    valid : boolean;
+    way : way_t;
+    dirty : boolean;
+    data_way : way_t;
+    data : line_val_t;
   end;
 
   mshr_rec : record
@@ -127,6 +141,8 @@ var
   replay_q : replay_rec;
   fill_q : beat_rec;
   wbb : wbb_rec;
+  cb : array [cb_t] of cb_rec;
+  cb_lru : cb_t;
 
   mem : array [line_t] of line_val_t;
   golden : array [line_t] of line_val_t;
@@ -194,6 +210,26 @@ begin
   undefine ops[o].next;
 end;
 
+-- The touched entry becomes the most recent one
+procedure cb_touch(e : cb_t);
+begin
+  cb_lru := (e + 1) % NUM_CB;
+end;
+
+function same_line(a : line_val_t; b : line_val_t) : boolean;
+begin
+  return a[0] = b[0] & a[1] = b[1];
+end;
+
+-- Line as memory will hold it once the write-back entry drains
+function mem_view(l : line_t) : line_val_t;
+begin
+  if (wbb.state = W_HOLD | wbb.state = W_SENT) & wbb.line = l then
+    return wbb.data;
+  endif;
+  return mem[l];
+end;
+
 -- Every script of ops is a start state
 ruleset k0 : kind_t; l0 : line_t; k1 : kind_t; l1 : line_t;
         k2 : kind_t; l2 : line_t do
@@ -241,6 +277,12 @@ begin
   fill_q.valid := false;
   undefine wbb;
   wbb.state := W_FREE;
+  undefine cb;
+  for e : cb_t do
+    cb[e].valid := false;
+    cb[e].dirty := false;
+  endfor;
+  cb_lru := 0;
   for l : line_t do
     for h : half_t do
       -- Distinct start values, so a read of the wrong line shows
@@ -351,11 +393,31 @@ ruleset da_hold : boolean do
     tags_read : tag_set_t;
     plru_read : way_t;
     mshrs_seen : array [mshr_t] of mshr_rec;
+    cb_seen : array [cb_t] of boolean;
+    buffered : array [way_t] of boolean;
+    cb_idx_of : array [way_t] of cb_t;
+    take_id : cb_t;
+    cb_take : boolean;
+    cb_free : boolean;
+    cb_free_id : cb_t;
+    cb_touch_now : boolean;
+    cb_touch_id : cb_t;
+    base : line_val_t;
+    result : line_val_t;
+    mk : kind_t;
+    is_copy : boolean;
+    is_evict : boolean;
+    is_drop : boolean;
+    is_update : boolean;
+    is_take : boolean;
   begin
     -- RAM contents seen by this cycle's T0 read, and MSHRs seen by the T1 lookup
     tags_read := tags;
     plru_read := plru;
     mshrs_seen := mshrs;
+    for e : cb_t do
+      cb_seen[e] := cb[e].valid;
+    endfor;
     mshr_freed := false;
     wbb_freed := false;
 
@@ -376,9 +438,21 @@ ruleset da_hold : boolean do
 
     d1_go := d1.valid & !da_hold & !(fill_now & fill_way = d1.way);
     if d1_go then
+      -- Line from the entry or the array, read before this cycle's writes
+      if d1.cb_hit then
+        base := cb[d1.cb_idx].data;
+      else
+        base := data[d1.way];
+      endif;
+      mk := ops[d1.op].kind;
+      is_copy := d1.cb_hit & d1.action = A_MAINT & (mk = K_CLEAN | mk = K_CLEAN_INVAL);
+      is_evict := d1.cb_hit & d1.to_wbb & !is_copy;
+      is_drop := is_evict | (d1.cb_hit & d1.action = A_MAINT & (mk = K_INVAL | mk = K_CLEAN_INVAL));
+      is_update := d1.cb_hit & d1.wr_line & !is_evict & !is_copy;
+      is_take := d1.action = A_UPDATE & !d1.cb_hit;
       if d1.to_wbb then
         assert wbb.state = W_WAIT_DATA "victim line for an entry that is not waiting";
-        wbb.data := data[d1.way];
+        wbb.data := base;
         wbb.state := W_HOLD;
       endif;
       if d1.victim_done then
@@ -387,26 +461,59 @@ ruleset da_hold : boolean do
         endif;
         mshrs[d1.mshr].state := M_SEND;
       endif;
+      result := base;
       switch d1.action
       case A_READ:
-        assert data[d1.way][0] = golden[ops[d1.op].line][0]
-             & data[d1.way][1] = golden[ops[d1.op].line][1] "read does not return the latest write";
+        assert same_line(base, golden[ops[d1.op].line]) "read does not return the latest write";
         complete(d1.op);
-      case A_WRITE:
+      case A_UPDATE:
         l := ops[d1.op].line;
-        if ops[d1.op].kind = K_WRITE then
-          assert data[d1.way][0] = golden[l][0] "partial write merges into stale data";
-          golden[l][0] := (golden[l][0] + 1) % VAL_MOD;
+        assert same_line(base, golden[l]) "update applied to stale data";
+        golden[l][0] := (golden[l][0] + 1) % VAL_MOD;
+        result := golden[l];
+        complete(d1.op);
+      case A_FULL:
+        l := ops[d1.op].line;
+        golden[l][0] := (d1.op + 1) % VAL_MOD;
+        golden[l][1] := (d1.op + 2) % VAL_MOD;
+        result := golden[l];
+        complete(d1.op);
+      case A_MAINT:
+        -- INVALIDATE discards dirty data, so the line's value is what memory will hold
+        l := ops[d1.op].line;
+        if mk = K_INVAL then
+          golden[l] := mem_view(l);
         else
-          golden[l][0] := (d1.op + 1) % VAL_MOD;
-          golden[l][1] := (d1.op + 2) % VAL_MOD;
+          assert same_line(mem_view(l), golden[l]) "clean leaves memory behind the latest write";
         endif;
-        data[d1.way] := golden[l];
         complete(d1.op);
       case A_ACK, A_ERROR:
         complete(d1.op);
       case A_NONE:
       endswitch;
+
+      -- One array write: the op's own line, or the line that a take displaces
+      if d1.wr_line & !is_update then
+        data[d1.way] := result;
+      endif;
+      if is_take & cb[d1.cb_idx].dirty then
+        data[cb[d1.cb_idx].data_way] := cb[d1.cb_idx].data;
+      endif;
+      if is_update | is_take then
+        cb[d1.cb_idx].data := result;
+        cb[d1.cb_idx].dirty := true;
+      endif;
+      if is_take then
+        cb[d1.cb_idx].data_way := d1.way;
+      endif;
+      if is_copy then
+        cb[d1.cb_idx].dirty := false;
+      endif;
+      if is_drop then
+        cb[d1.cb_idx].dirty := false;
+        undefine cb[d1.cb_idx].data;
+        undefine cb[d1.cb_idx].data_way;
+      endif;
       clear_dop(d1);
     endif;
 
@@ -425,6 +532,9 @@ ruleset da_hold : boolean do
     cancel := false;
     park_now := false;
     retire_replay := false;
+    cb_take := false;
+    cb_free := false;
+    cb_touch_now := false;
     new_tags := t2.tags;
     clear_dop(new_dop);
     if t2_fire then
@@ -461,18 +571,43 @@ ruleset da_hold : boolean do
           free_id := NUM_MSHRS - 1 - x;
         endif;
       endfor;
+
+      -- Buffered ways: the match registered in T1 and the live valid bits
+      for x : way_t do
+        buffered[x] := false;
+      endfor;
+      for e : cb_t do
+        if t2.cb_match[e] & cb[e].valid then
+          buffered[cb[e].way] := true;
+          cb_idx_of[cb[e].way] := e;
+        endif;
+      endfor;
+      -- Take the lowest free entry, else the least recently used
+      take_id := cb_lru;
+      for x : cb_t do
+        if !cb[NUM_CB - 1 - x].valid then
+          take_id := NUM_CB - 1 - x;
+        endif;
+      endfor;
+
       new_dop.valid := false;
       new_dop.to_wbb := false;
       new_dop.victim_done := false;
+      new_dop.wr_line := false;
+      new_dop.cb_hit := false;
       new_dop.op := o;
 
-      if t2.replay then
-        assert mshrs[t2.mshr].valid & mshrs[t2.mshr].state = M_REPLAY "replay of an idle MSHR";
-        w := mshrs[t2.mshr].way;
-        assert t2.tags[w].state != T_INVALID & t2.tags[w].line = l "replay finds its line gone";
+      if t2.replay | (!pend & hit & (k = K_READ | k = K_FULL | k = K_UPDATE)) then
+        -- Hit, or the replay of a filled line on its MSHR's way
+        if t2.replay then
+          assert mshrs[t2.mshr].valid & mshrs[t2.mshr].state = M_REPLAY "replay of an idle MSHR";
+          w := mshrs[t2.mshr].way;
+          assert t2.tags[w].state != T_INVALID & t2.tags[w].line = l "replay finds its line gone";
+          retire_replay := true;
+        endif;
         new_dop.valid := true;
         new_dop.way := w;
-        if t2.failed then
+        if t2.replay & t2.failed then
           new_dop.action := A_ERROR;
           if mshrs[t2.mshr].count = 1 then
             tag_we := true;
@@ -482,20 +617,38 @@ ruleset da_hold : boolean do
         else
           plru_we := true;
           new_plru := 1 - w;
-          if k = K_READ then
+          switch k
+          case K_READ:
             new_dop.action := A_READ;
-          else
-            new_dop.action := A_WRITE;
-            if t2.tags[w].state = T_CLEAN then
-              tag_we := true;
-              new_tags[w].state := T_DIRTY;
+          case K_FULL:
+            new_dop.action := A_FULL;
+            new_dop.wr_line := true;
+          case K_UPDATE:
+            new_dop.action := A_UPDATE;
+          endswitch;
+          if k != K_READ & t2.tags[w].state = T_CLEAN then
+            tag_we := true;
+            new_tags[w].state := T_DIRTY;
+          endif;
+          -- Serve a buffered line from its entry, and bring an updated one in
+          if buffered[w] then
+            new_dop.cb_hit := true;
+            new_dop.cb_idx := cb_idx_of[w];
+            cb_touch_now := true;
+            cb_touch_id := cb_idx_of[w];
+            if k = K_UPDATE then
+              new_dop.wr_line := true;
             endif;
+          elsif k = K_UPDATE then
+            new_dop.cb_idx := take_id;
+            cb_take := true;
+            cb_touch_now := true;
+            cb_touch_id := take_id;
           endif;
         endif;
-        retire_replay := true;
 
       elsif pend then
-        if k = K_CLEAN_INVAL then
+        if k = K_CLEAN | k = K_INVAL | k = K_CLEAN_INVAL then
           cancel := true;
           cancel_why := B_MSHR;
         else
@@ -504,39 +657,38 @@ ruleset da_hold : boolean do
         endif;
 
       elsif hit then
-        new_dop.way := w;
-        if k = K_CLEAN_INVAL then
-          if t2.tags[w].state = T_DIRTY & wbb.state != W_FREE then
-            cancel := true;
-            cancel_why := B_WBB;
-          else
-            new_dop.valid := true;
-            new_dop.action := A_ACK;
-            if t2.tags[w].state = T_DIRTY then
-              new_dop.to_wbb := true;
-              wbb.state := W_WAIT_DATA;
-              wbb.line := l;
-            endif;
+        -- Maintenance on a resident line
+        if t2.tags[w].state = T_DIRTY & k != K_INVAL & wbb.state != W_FREE then
+          cancel := true;
+          cancel_why := B_WBB;
+        else
+          new_dop.valid := true;
+          new_dop.action := A_MAINT;
+          new_dop.way := w;
+          if buffered[w] then
+            new_dop.cb_hit := true;
+            new_dop.cb_idx := cb_idx_of[w];
+          endif;
+          if t2.tags[w].state = T_DIRTY & k != K_INVAL then
+            new_dop.to_wbb := true;
+            new_dop.wr_line := buffered[w] & k = K_CLEAN;
+            wbb.state := W_WAIT_DATA;
+            wbb.line := l;
+            tag_we := true;
+            new_tags[w].state := T_CLEAN;
+          endif;
+          if k != K_CLEAN then
             tag_we := true;
             new_tags[w].state := T_INVALID;
             undefine new_tags[w].line;
-          endif;
-        else
-          new_dop.valid := true;
-          plru_we := true;
-          new_plru := 1 - w;
-          if k = K_READ then
-            new_dop.action := A_READ;
-          else
-            new_dop.action := A_WRITE;
-            if t2.tags[w].state = T_CLEAN then
-              tag_we := true;
-              new_tags[w].state := T_DIRTY;
+            if buffered[w] then
+              cb_free := true;
+              cb_free_id := cb_idx_of[w];
             endif;
           endif;
         endif;
 
-      elsif k = K_CLEAN_INVAL then
+      elsif k = K_CLEAN | k = K_INVAL | k = K_CLEAN_INVAL then
         new_dop.valid := true;
         new_dop.action := A_ACK;
         new_dop.way := 0;
@@ -565,8 +717,17 @@ ruleset da_hold : boolean do
         else
           new_dop.valid := true;
           new_dop.way := v;
+          -- A buffered victim leaves the buffer; a dirty one is read from its entry
+          if buffered[v] then
+            cb_free := true;
+            cb_free_id := cb_idx_of[v];
+          endif;
           if t2.tags[v].state = T_DIRTY then
             new_dop.to_wbb := true;
+            if buffered[v] then
+              new_dop.cb_hit := true;
+              new_dop.cb_idx := cb_idx_of[v];
+            endif;
             wbb.state := W_WAIT_DATA;
             wbb.line := t2.tags[v].line;
           endif;
@@ -576,7 +737,8 @@ ruleset da_hold : boolean do
           new_plru := 1 - v;
           if k = K_FULL then
             new_tags[v].state := T_DIRTY;
-            new_dop.action := A_WRITE;
+            new_dop.action := A_FULL;
+            new_dop.wr_line := true;
           else
             new_tags[v].state := (k = K_READ) ? T_CLEAN : T_DIRTY;
             new_dop.action := A_NONE;
@@ -603,6 +765,17 @@ ruleset da_hold : boolean do
       endif;
       if plru_we then
         plru := new_plru;
+      endif;
+      if cb_take then
+        cb[take_id].valid := true;
+        cb[take_id].way := w;
+      endif;
+      if cb_free then
+        cb[cb_free_id].valid := false;
+        undefine cb[cb_free_id].way;
+      endif;
+      if cb_touch_now then
+        cb_touch(cb_touch_id);
       endif;
       if alloc then
         assert !mshrs[alloc_id].valid "allocating a busy MSHR";
@@ -658,6 +831,14 @@ ruleset da_hold : boolean do
           next_t1.line_match[x] := (mshrs_seen[x].valid & mshrs_seen[x].line = ops[next_t1.op].line)
                                    | (alloc & alloc_id = x & alloc_line = ops[next_t1.op].line);
           next_t1.set_match[x] := mshrs_seen[x].valid | (alloc & alloc_id = x);
+        endfor;
+        -- Buffer match on the previous edge, with the entry that T2 changes now
+        for e : cb_t do
+          next_t1.cb_match[e] := cb_seen[e]
+                                 & !(cb_take & take_id = e) & !(cb_free & cb_free_id = e);
+          if cb_take & take_id = e then
+            next_t1.cb_match[e] := true;
+          endif;
         endfor;
         -- Frees in this cycle are caught by the live check in T2
       endif;
@@ -829,15 +1010,30 @@ invariant "parked ops are exactly the listed ones"
       endexists
   endforall;
 
+invariant "buffered line resident"
+  forall e : cb_t do
+    cb[e].valid -> tags[cb[e].way].state != T_INVALID
+  endforall;
+
+invariant "at most one buffer entry a line"
+  forall a : cb_t do forall b : cb_t do
+    (a != b & cb[a].valid & cb[b].valid) -> cb[a].way != cb[b].way
+  endforall endforall;
+
 invariant "memory and cache agree when idle"
   all_done() ->
-    forall l : line_t do
+    (forall e : cb_t do cb[e].valid -> (cb[e].data_way = cb[e].way) endforall)
+    & forall l : line_t do
       (exists w : way_t do tags[w].state != T_INVALID & tags[w].line = l endexists)
         ? (forall w : way_t do (tags[w].state != T_INVALID & tags[w].line = l) ->
-             (data[w][0] = golden[l][0] & data[w][1] = golden[l][1]
-              & (tags[w].state = T_CLEAN -> (mem[l][0] = golden[l][0] & mem[l][1] = golden[l][1])))
+             ((exists e : cb_t do cb[e].valid & cb[e].way = w endexists)
+                ? (forall e : cb_t do (cb[e].valid & cb[e].way = w) ->
+                     (same_line(cb[e].data, golden[l]) & (!cb[e].dirty -> same_line(data[w], golden[l])))
+                   endforall)
+                : same_line(data[w], golden[l]))
+             & (tags[w].state = T_CLEAN -> same_line(mem[l], golden[l]))
            endforall)
-        : (mem[l][0] = golden[l][0] & mem[l][1] = golden[l][1])
+        : same_line(mem[l], golden[l])
     endforall;
 
 liveness "every op completes"
