@@ -798,7 +798,9 @@ package frb_tb_slice_pkg;
   // Exact reference for lines that one source updates with ATOMIC, SKETCH,
   // READ, WRITE, STASH and ZERO. Ops of one source on one line are answered
   // in their order, so the reference applies them as the answers come.
-  // CLEAN and CLEAN_INVALIDATE from any source leave the value alone.
+  // CLEAN and CLEAN_INVALIDATE from any source leave the value alone. An
+  // INVALIDATE drops dirty data, so the line then holds what memory holds. A
+  // test that invalidates a line must not leave a write-back of it open.
   class frb_tb_exact;
     line_t value[la_t];
     int open[la_t];
@@ -885,7 +887,12 @@ package frb_tb_slice_pkg;
         OP_MAINT: begin
           mnt = maint_arg_t'(op.arg);
           if (mnt.op == MNT_ZERO) value[op.la] = '0;
-          if (mnt.op == MNT_INVAL) report("INVALIDATE on a line of the exact reference");
+          if (mnt.op == MNT_INVAL) begin
+            if (mem.wb_busy_line(op.la)) begin
+              report($sformatf("%s with a write-back of its line open", op.describe()));
+            end
+            value[op.la] = mem.peek(op.la);
+          end
         end
         OP_ATOMIC, OP_SKETCH: begin
           value[op.la] = ref_update(old, op);

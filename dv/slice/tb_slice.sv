@@ -875,6 +875,11 @@ module tb_slice
       "cb_victim": test_cb_victim();
       "cb_fill_err": test_cb_fill_err();
       "cb_hot_line": test_cb_hot_line();
+      "pm_cb_inval": test_pm_cb_inval();
+      "pm_cb_clean": test_pm_cb_clean();
+      "pm_cb_maint_pending": test_pm_cb_maint_pending();
+      "pm_cb_evict": test_pm_cb_evict();
+      "pm_cb_clean_victim": test_pm_cb_clean_victim();
       "cb_random": run_cb_random(n_ops, n_sets, err_pct);
       "random": begin
         regs_slc_way_mask[1] <= 16'h00ff;

@@ -514,3 +514,161 @@ task automatic run_cb_random(input int n_ops, input int n_sets, input int err_pc
   end
   drain();
 endtask
+
+// Protocol model PC1 and PC5: an INVALIDATE right behind the update that takes
+// an entry for its line, at gaps of zero to three cycles, then a read and an
+// update of the line
+task automatic test_pm_cb_inval();
+  frb_tb_op op;
+  frb_tb_op inval;
+  frb_tb_op after;
+  la_t a;
+  part_mode_t w32;
+  w32 = '{add_mode: ADD_WRAP, lane_w: LANE_32};
+  flit_gap_pct = 0;
+  for (int gap = 0; gap < 4; gap++) begin
+    a = make_la((24 + gap) % SETS, 64'ha00);
+    exact.add(a);
+
+    // Make the line resident and dirty, and leave it out of the buffer
+    wr(1, a, 1, random_line(), '1, op);
+    drain();
+    $display("tb_slice @%0d: PC1 gap %0d, update then INVALIDATE of %h", cycle, gap, a);
+    amo(1, a, 1, AMO_ADD, 2, 4, 1'b0, 64'd5, w32, op);
+    repeat (gap) @(posedge clk);
+    maint(1, a, 1, MNT_INVAL, inval);
+    rd(1, a, 1, after);
+    amo(1, a, 1, AMO_ADD, 2, 4, 1'b1, 64'd7, w32, op);
+    rd(1, a, 1, op);
+    drain();
+    expect_resp(inval, RESP_OKAY, "PC1 INVALIDATE");
+    expect_data(after, init_line(a), "PC1 read after the INVALIDATE");
+    if (ar_count(a) != 1) fail($sformatf("PC1: %0d fills of the line, expected 1", ar_count(a)));
+  end
+  flit_gap_pct = 10;
+endtask
+
+// Protocol model PC4: a buffered line cleaned, then displaced from the buffer and read from the array
+task automatic test_pm_cb_clean();
+  frb_tb_op op;
+  frb_tb_op clean;
+  la_t a;
+  la_t others[$];
+  part_mode_t w16;
+  w16 = '{add_mode: ADD_WRAP, lane_w: LANE_16};
+  a = make_la(30 % SETS, 64'hb00);
+  exact.add(a);
+  exact_lines(31, 8, 64'hb10, CB_ENTRIES, others);
+  rd(1, a, 1, op);
+  drain();
+  for (int round = 0; round < 3; round++) begin
+    $display("tb_slice @%0d: PC4 round %0d, update and CLEAN of %h", cycle, round, a);
+    amo(1, a, 1, AMO_ADD, 1, 2 * round, 1'b0, 64'h1234, w16, op);
+    maint(1, a, 1, MNT_CLEAN, clean);
+    drain();
+    while (!mem.idle()) @(posedge clk);
+    expect_resp(clean, RESP_OKAY, "PC4 CLEAN");
+    if (mem.peek(a) !== exact.value[a]) fail("PC4: memory does not hold the cleaned line");
+
+    // Displace the clean entry, then read the line from the array
+    foreach (others[i]) amo(1, others[i], 1, AMO_ADD, 1, 0, 1'b0, 64'd1, w16, op);
+    drain();
+    rd(1, a, 1, op);
+    drain();
+  end
+  if (ar_count(a) != 1) fail($sformatf("PC4: %0d fills of the line, expected 1", ar_count(a)));
+endtask
+
+// Protocol model PC6: maintenance meets a line whose fill is pending, with updates parked on it
+task automatic test_pm_cb_maint_pending();
+  frb_tb_op op[2];
+  frb_tb_op mop;
+  la_t a;
+  maint_op_e mops[3] = '{MNT_CLEAN, MNT_CLEAN_INVAL, MNT_INVAL};
+  part_mode_t u16;
+  u16 = '{add_mode: ADD_USAT, lane_w: LANE_16};
+  foreach (mops[i]) begin
+    a = make_la((34 + i) % SETS, 64'hc00);
+    exact.add(a);
+    $display("tb_slice @%0d: PC6 %s of %h while its fill is pending", cycle, mops[i].name(), a);
+    mem.hold_r = 1;
+    amo(1, a, 1, AMO_ADD, 1, 6, 1'b0, 64'd9, u16, op[0]);
+    while (ar_count(a) == 0) @(posedge clk);
+    maint(4, a, 1, mops[i], mop);
+    amo(1, a, 1, AMO_ADD, 1, 6, 1'b1, 64'd3, u16, op[1]);
+    repeat (100) @(posedge clk);
+    if (mop.done) fail("PC6: maintenance op answered while its line was pending");
+    mem.hold_r = 0;
+    drain();
+    while (!mem.idle()) @(posedge clk);
+    foreach (op[k]) expect_resp(op[k], RESP_OKAY, "PC6 update parked on the fill");
+    expect_resp(mop, RESP_OKAY, "PC6 maintenance op");
+    if (mop.rsp_time <= mem.fill_last_time[a]) fail("PC6: maintenance op answered before the fill");
+    rd(1, a, 1, op[0]);
+    drain();
+  end
+endtask
+
+// Protocol model PC7: a dirty buffered line evicted by a read miss, then read again
+task automatic test_pm_cb_evict();
+  frb_tb_op op;
+  frb_tb_op again;
+  la_t a;
+  la_t b;
+  part_mode_t s32;
+  s32 = '{add_mode: ADD_SSAT, lane_w: LANE_32};
+  set_mask(6, 16'h0040);
+  flit_gap_pct = 0;
+  for (int gap = 0; gap < 3; gap++) begin
+    a = make_la((38 + gap) % SETS, 64'hd00);
+    b = make_la((38 + gap) % SETS, 64'hd01);
+    exact.add(a);
+    exact.add(b);
+    rd(1, a, 6, op);
+    drain();
+    $display("tb_slice @%0d: PC7 gap %0d, update of %h then a miss that evicts it", cycle, gap, a);
+    amo(1, a, 6, AMO_ADD, 2, 8, 1'b0, 64'h100, s32, op);
+    repeat (gap) @(posedge clk);
+    rd(1, b, 6, op);
+    rd(1, a, 6, again);
+    drain();
+    if (ar_count(a) != 2) fail($sformatf("PC7: %0d fills of the evicted line, expected 2", ar_count(a)));
+    expect_data(again, exact.value[a], "PC7 read after the eviction");
+  end
+  flit_gap_pct = 10;
+  set_mask(6, ALL_WAYS);
+endtask
+
+// A clean buffered line evicted by a miss, then its freed entry taken by an
+// update of another line. The take must not write the evicted line back over
+// the new line of its way. Found by reasoning about PC8: it needs three lines
+// and five ops, more than the models hold.
+task automatic test_pm_cb_clean_victim();
+  frb_tb_op op;
+  frb_tb_op check;
+  la_t a;
+  la_t b;
+  la_t c;
+  part_mode_t w32;
+  w32 = '{add_mode: ADD_WRAP, lane_w: LANE_32};
+  set_mask(6, 16'h0200);
+  for (int round = 0; round < 3; round++) begin
+    a = make_la((42 + round) % SETS, 64'he00);
+    b = make_la((42 + round) % SETS, 64'he01);
+    c = make_la((45 + round) % SETS, 64'he02);
+    exact.add(a);
+    exact.add(b);
+    exact.add(c);
+    $display("tb_slice @%0d: PC8 round %0d, CLEAN of buffered %h, then its eviction", cycle, round, a);
+    amo(1, a, 6, AMO_ADD, 2, 0, 1'b0, 64'h11, w32, op);
+    maint(1, a, 6, MNT_CLEAN, op);
+    drain();
+    while (!mem.idle()) @(posedge clk);
+    rd(1, b, 6, op);
+    amo(1, c, 6, AMO_ADD, 2, 0, 1'b0, 64'h22, w32, op);
+    rd(1, b, 6, check);
+    drain();
+    expect_data(check, init_line(b), "PC8 read of the line that took the evicted way");
+  end
+  set_mask(6, ALL_WAYS);
+endtask
