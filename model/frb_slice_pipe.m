@@ -410,6 +410,7 @@ ruleset da_hold : boolean do
     is_drop : boolean;
     is_update : boolean;
     is_take : boolean;
+    maint : boolean;
   begin
     -- RAM contents seen by this cycle's T0 read, and MSHRs seen by the T1 lookup
     tags_read := tags;
@@ -597,14 +598,16 @@ ruleset da_hold : boolean do
       new_dop.cb_hit := false;
       new_dop.op := o;
 
-      if t2.replay | (!pend & hit & (k = K_READ | k = K_FULL | k = K_UPDATE)) then
-        -- Hit, or the replay of a filled line on its MSHR's way
-        if t2.replay then
-          assert mshrs[t2.mshr].valid & mshrs[t2.mshr].state = M_REPLAY "replay of an idle MSHR";
-          w := mshrs[t2.mshr].way;
-          assert t2.tags[w].state != T_INVALID & t2.tags[w].line = l "replay finds its line gone";
-          retire_replay := true;
-        endif;
+      -- A replay acts on its MSHR's way
+      if t2.replay then
+        assert mshrs[t2.mshr].valid & mshrs[t2.mshr].state = M_REPLAY "replay of an idle MSHR";
+        w := mshrs[t2.mshr].way;
+        assert t2.tags[w].state != T_INVALID & t2.tags[w].line = l "replay finds its line gone";
+        retire_replay := true;
+      endif;
+      maint := k = K_CLEAN | k = K_INVAL | k = K_CLEAN_INVAL;
+
+      if (t2.replay & (t2.failed | !maint)) | (!pend & hit & !maint) then
         new_dop.valid := true;
         new_dop.way := w;
         if t2.replay & t2.failed then
@@ -647,8 +650,8 @@ ruleset da_hold : boolean do
           endif;
         endif;
 
-      elsif pend then
-        if k = K_CLEAN | k = K_INVAL | k = K_CLEAN_INVAL then
+      elsif pend & !t2.replay then
+        if maint then
           cancel := true;
           cancel_why := B_MSHR;
         else
@@ -656,9 +659,10 @@ ruleset da_hold : boolean do
           park_id := pend_id;
         endif;
 
-      elsif hit then
-        -- Maintenance on a resident line
+      elsif hit | t2.replay then
+        -- Maintenance on a resident line; a replay would only come if maintenance parked
         if t2.tags[w].state = T_DIRTY & k != K_INVAL & wbb.state != W_FREE then
+          assert !t2.replay "maintenance replay lacks a write-back entry";
           cancel := true;
           cancel_why := B_WBB;
         else
@@ -688,7 +692,7 @@ ruleset da_hold : boolean do
           endif;
         endif;
 
-      elsif k = K_CLEAN | k = K_INVAL | k = K_CLEAN_INVAL then
+      elsif maint then
         new_dop.valid := true;
         new_dop.action := A_ACK;
         new_dop.way := 0;
