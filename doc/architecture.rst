@@ -429,6 +429,18 @@ same cycle taken from T2, and registers the match. T2 combines the match with
 the way found by the tag compare, so nothing is added after the compare in
 T1. A free entry is taken before the least recently used one.
 
+T2 uses a registered match only while the entry's live valid bit is set, so
+an entry freed by the op ahead is never used, and the bypass of a freed entry
+only keeps the registered match exact. The bypass of an entry that T2 takes is
+needed. Without it, an op right behind an update of the same line would miss
+the new entry and either take a second one or work on the array's older copy.
+
+A CLEAN that copies a dirty entry out writes the line to its pair and clears
+the entry's dirty bit in the same data-stage cycle. A clean entry that T2 frees
+as a victim has no data-stage pass, and because its dirty bit is clear, the
+update that next takes it writes nothing back. Its old way may hold another
+line by then.
+
 .. list-table::
    :header-rows: 1
    :widths: 60 40
@@ -1110,5 +1122,7 @@ The design differs from its first plan in these points:
   in the slices.
 
 The slice's message protocol and its pipeline were model-checked before the
-RTL was written. *Fribourg-LLC protocol models* gives their scope, results and
-the rules they settled.
+RTL was written, and again with the coalescing buffer, updates parked on an
+MSHR and maintenance of buffered lines once those were added.
+*Fribourg-LLC protocol models* gives their scope, results and the rules they
+settled.
