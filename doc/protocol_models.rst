@@ -201,9 +201,10 @@ entry is then taken for a third line needs three lines and five ops, which is
 beyond both models, so ``slice_pm_cb_clean_victim`` covers that case.
 
 The pipeline model's data stage is one register. It stands for the two cycles
-of the RTL's data stage: the op reads its line before its own write of the
-same cycle, which the RTL ensures by holding an op's macro read while the op
-ahead of it writes the same pair. The wait for a response slot, a write-back
+of the RTL's data stage, in which an op reads its line in the first cycle and
+writes in the second. The model's op reads its line before its own write of
+the same clock, and the RTL gives the same result by holding an op's macro
+read while the op ahead of it writes the same pair. The wait for a response slot, a write-back
 entry or a fill beat, and the re-read after a fill beat, are a hold chosen
 freely each clock. The ordering of requests across slices and ports is
 outside both models.
