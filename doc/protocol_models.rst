@@ -466,8 +466,9 @@ copy of the line when the INVALIDATE is answered, so a test that invalidates
 a line must not leave a write-back of it open.
 
 The new tests pass on the RTL in the simulator and in Verilator. They were
-run with ``dv/run_tests.sh --filter`` on their own, and ``make test`` runs
-them with the rest. To show that each can fail, the rule of its case was
+run with ``dv/run_tests.sh --filter`` on their own, the whole slice list was
+then run in the simulator with no failure, and ``make test`` runs them with
+the rest. To show that each can fail, the rule of its case was
 removed in a copy of ``rtl/`` (a deliberate test fault, never part of the
 design), and the test was run on the copy in the simulator:
 
