@@ -832,6 +832,49 @@
   endtask
 
   // ------------------------------------------------------------------
+  // Short read, write and atomic mix
+  // ------------------------------------------------------------------
+
+  // Kept short so that it also runs on the netlist in reasonable time
+  task test_mix_short();
+    longint counter_lines[$];
+    frb_tb_traffic traffic = new();
+    int lanes[NUM_PARTS];
+    int adds[NUM_PARTS];
+    int plain;
+    int atomics;
+    plain   = knob("mix_plain", 60);
+    atomics = knob("mix_atomics", 120);
+    frb_model_set_amo_strict(0);
+    set_part(0, 16'hffff);
+    set_part(1, 16'h000f);
+    set_counter_parts(lanes, adds, 16'h00ff);
+
+    // Pick one hot counter line, cold ones, and a crowded set in every slice
+    for (int i = 0; i < 4; i++) counter_lines.push_back(random_la());
+    for (int i = 0; i < NUM_SLICES; i++) counter_lines.push_back(fresh_la(i, 11));
+    for (int i = 0; i < 12; i++) traffic.add_line(random_la());
+    for (int i = 0; i < 16; i++) traffic.add_line(fresh_la(i % NUM_SLICES, 11));
+    traffic.parts = '{0, 1};
+    traffic.id_max = 127;
+    traffic.max_len = 15;
+    mem.lat_min = 4;
+    mem.lat_max = 60;
+    mem.interleave_pct = 30;
+    mem.exokay_pct = 5;
+    mem.arready_pct = 80;
+    mem.awready_pct = 80;
+    mem.wready_pct = 80;
+    setup_counters(counter_lines, 1);
+
+    $display("[%0d] mix: %0d plain transactions and %0d atomics a port", now(), plain, atomics);
+    mixed_round(traffic, plain, atomics, lanes, adds);
+    $display("[%0d] mix done: %0d memory reads, %0d memory writes", now(), mem.reads, mem.writes);
+    check_counters(counter_lines.size() * 9);
+    final_check(0);
+  endtask
+
+  // ------------------------------------------------------------------
   // Lane mode changes between atomics and while they are in flight
   // ------------------------------------------------------------------
 

@@ -1105,6 +1105,7 @@ class frb_tb_env;
       "top_amo_evict": test_amo_evict();
       "top_amo_hot": test_amo_hot();
       "top_amo_random": test_amo_random();
+      "top_mix_short": test_mix_short();
       "top_amo_mode": test_amo_mode();
       "top_amo_mode_race": test_amo_mode_race();
       "top_amo_displace": test_amo_displace(0);
