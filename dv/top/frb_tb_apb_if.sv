@@ -1,5 +1,7 @@
 // APB4 and stream port signals
 
+`include "frb_tb_defs.svh"
+
 interface frb_tb_apb_if
   import frb_pkg::*;
 (
@@ -14,16 +16,16 @@ interface frb_tb_apb_if
   logic [APB_DATA_W-1:0] pwdata;
   logic [           3:0] pstrb;
   logic [           2:0] pprot;
-  logic                  pready;
-  logic [APB_DATA_W-1:0] prdata;
-  logic                  pslverr;
-  logic                  irq;
+  wire logic `FRB_TB_OUT_DELAY pready;
+  wire logic [APB_DATA_W-1:0] `FRB_TB_OUT_DELAY prdata;
+  wire logic `FRB_TB_OUT_DELAY pslverr;
+  wire logic `FRB_TB_OUT_DELAY irq;
 
   logic                  dig_tvalid;
-  logic                  dig_tready;
+  wire logic `FRB_TB_OUT_DELAY dig_tready;
   logic [     DIG_W-1:0] dig_tdata;
   logic                  stash_tvalid;
-  logic                  stash_tready;
+  wire logic `FRB_TB_OUT_DELAY stash_tready;
   logic [    DATA_W-1:0] stash_tdata;
   logic                  stash_tlast;
 

@@ -1,5 +1,7 @@
 // AXI5 subordinate port signals
 
+`include "frb_tb_defs.svh"
+
 interface frb_tb_axi_if
   import frb_pkg::*;
 (
@@ -8,7 +10,7 @@ interface frb_tb_axi_if
 );
 
   logic                  awvalid;
-  logic                  awready;
+  wire logic `FRB_TB_OUT_DELAY awready;
   logic [  AXI_ID_W-1:0] awid;
   logic [    ADDR_W-1:0] awaddr;
   logic [ AXI_LEN_W-1:0] awlen;
@@ -21,16 +23,16 @@ interface frb_tb_axi_if
   logic [AXI_USER_W-1:0] awuser;
   logic [    ATOP_W-1:0] awatop;
   logic                  wvalid;
-  logic                  wready;
+  wire logic `FRB_TB_OUT_DELAY wready;
   logic [    DATA_W-1:0] wdata;
   logic [    STRB_W-1:0] wstrb;
   logic                  wlast;
-  logic                  bvalid;
+  wire logic `FRB_TB_OUT_DELAY bvalid;
   logic                  bready;
-  logic [  AXI_ID_W-1:0] bid;
-  logic [           1:0] bresp;
+  wire logic [  AXI_ID_W-1:0] `FRB_TB_OUT_DELAY bid;
+  wire logic [           1:0] `FRB_TB_OUT_DELAY bresp;
   logic                  arvalid;
-  logic                  arready;
+  wire logic `FRB_TB_OUT_DELAY arready;
   logic [  AXI_ID_W-1:0] arid;
   logic [    ADDR_W-1:0] araddr;
   logic [ AXI_LEN_W-1:0] arlen;
@@ -41,11 +43,11 @@ interface frb_tb_axi_if
   logic [           2:0] arprot;
   logic [           3:0] arqos;
   logic [AXI_USER_W-1:0] aruser;
-  logic                  rvalid;
+  wire logic `FRB_TB_OUT_DELAY rvalid;
   logic                  rready;
-  logic [  AXI_ID_W-1:0] rid;
-  logic [    DATA_W-1:0] rdata;
-  logic [           1:0] rresp;
-  logic                  rlast;
+  wire logic [  AXI_ID_W-1:0] `FRB_TB_OUT_DELAY rid;
+  wire logic [    DATA_W-1:0] `FRB_TB_OUT_DELAY rdata;
+  wire logic [           1:0] `FRB_TB_OUT_DELAY rresp;
+  wire logic `FRB_TB_OUT_DELAY rlast;
 
 endinterface

@@ -1,5 +1,7 @@
 // AXI4 memory port signals
 
+`include "frb_tb_defs.svh"
+
 interface frb_tb_maxi_if
   import frb_pkg::*;
 (
@@ -7,35 +9,35 @@ interface frb_tb_maxi_if
     input logic rst_n
 );
 
-  logic                 awvalid;
+  wire logic `FRB_TB_OUT_DELAY awvalid;
   logic                 awready;
-  logic [ MEM_ID_W-1:0] awid;
-  logic [   ADDR_W-1:0] awaddr;
-  logic [AXI_LEN_W-1:0] awlen;
-  logic [          2:0] awsize;
-  logic [          1:0] awburst;
-  logic [          3:0] awcache;
-  logic [          2:0] awprot;
-  logic                 wvalid;
+  wire logic [ MEM_ID_W-1:0] `FRB_TB_OUT_DELAY awid;
+  wire logic [   ADDR_W-1:0] `FRB_TB_OUT_DELAY awaddr;
+  wire logic [AXI_LEN_W-1:0] `FRB_TB_OUT_DELAY awlen;
+  wire logic [          2:0] `FRB_TB_OUT_DELAY awsize;
+  wire logic [          1:0] `FRB_TB_OUT_DELAY awburst;
+  wire logic [          3:0] `FRB_TB_OUT_DELAY awcache;
+  wire logic [          2:0] `FRB_TB_OUT_DELAY awprot;
+  wire logic `FRB_TB_OUT_DELAY wvalid;
   logic                 wready;
-  logic [   DATA_W-1:0] wdata;
-  logic [   STRB_W-1:0] wstrb;
-  logic                 wlast;
+  wire logic [   DATA_W-1:0] `FRB_TB_OUT_DELAY wdata;
+  wire logic [   STRB_W-1:0] `FRB_TB_OUT_DELAY wstrb;
+  wire logic `FRB_TB_OUT_DELAY wlast;
   logic                 bvalid;
-  logic                 bready;
+  wire logic `FRB_TB_OUT_DELAY bready;
   logic [ MEM_ID_W-1:0] bid;
   logic [          1:0] bresp;
-  logic                 arvalid;
+  wire logic `FRB_TB_OUT_DELAY arvalid;
   logic                 arready;
-  logic [ MEM_ID_W-1:0] arid;
-  logic [   ADDR_W-1:0] araddr;
-  logic [AXI_LEN_W-1:0] arlen;
-  logic [          2:0] arsize;
-  logic [          1:0] arburst;
-  logic [          3:0] arcache;
-  logic [          2:0] arprot;
+  wire logic [ MEM_ID_W-1:0] `FRB_TB_OUT_DELAY arid;
+  wire logic [   ADDR_W-1:0] `FRB_TB_OUT_DELAY araddr;
+  wire logic [AXI_LEN_W-1:0] `FRB_TB_OUT_DELAY arlen;
+  wire logic [          2:0] `FRB_TB_OUT_DELAY arsize;
+  wire logic [          1:0] `FRB_TB_OUT_DELAY arburst;
+  wire logic [          3:0] `FRB_TB_OUT_DELAY arcache;
+  wire logic [          2:0] `FRB_TB_OUT_DELAY arprot;
   logic                 rvalid;
-  logic                 rready;
+  wire logic `FRB_TB_OUT_DELAY rready;
   logic [ MEM_ID_W-1:0] rid;
   logic [   DATA_W-1:0] rdata;
   logic [          1:0] rresp;

@@ -234,6 +234,39 @@ module tb_top;
       .stash_tready(apb.stash_tready)
   );
 
+`ifdef FRB_GLS
+  // Unknown outputs of the netlist
+  frb_tb_known_chk known_chk (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .s0   (s0),
+      .s1   (s1),
+      .m    (m),
+      .apb  (apb)
+  );
+
+  // Cover the longest reset walk allowed and some accesses after it
+  localparam int KNOWN_MIN_CYCLES = 1200;
+
+  function automatic int known_failures();
+    bit enforced;
+    enforced = known_chk.enforced;
+    known_chk.report();
+    $display(
+        "known outputs: %0d cycles checked in reset, %0d out of it (%0d since the last release), %0d unknown values%s",
+        known_chk.reset_cycles, known_chk.run_cycles, known_chk.since_release, known_chk.errors,
+        enforced ? "" : ", not judged without +known_outputs");
+    if (!enforced) return 0;
+    if (known_chk.reset_cycles == 0 || known_chk.since_release < KNOWN_MIN_CYCLES) begin
+      $error(
+          "known outputs: checked for %0d cycles in reset and %0d after the release, at least 1 and %0d needed",
+          known_chk.reset_cycles, known_chk.since_release, KNOWN_MIN_CYCLES);
+      return known_chk.errors + 1;
+    end
+    return known_chk.errors;
+  endfunction
+`endif
+
   frb_tb_env env;
 
   // Stop a test that makes no progress, or that keeps failing
@@ -275,6 +308,9 @@ module tb_top;
       $display("stream ports expected to hold TREADY low (+streams_unbuilt)");
     env.run(name);
     failures = env.total_errors();
+`ifdef FRB_GLS
+    failures += known_failures();
+`endif
     frb_model_report();
     for (int i = 0; i < 2; i++) begin
       $display("port %0d: %0d FIXED, %0d INCR, %0d WRAP, %0d narrow, %0d writes with W ahead of AW",
