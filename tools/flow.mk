@@ -1,6 +1,7 @@
 # Tool commands for the simulator, synthesis and elaboration checks
 
 SIM_RUN := tools/sim.sh
+GLS_RUN := tools/gls_sim.sh
 export SIM_CACHE := $(abspath $(BUILD))/test/sim-cache
 TOOLS_USED := poppy gatesyn
 
