@@ -52,8 +52,24 @@ export GLS_NETLIST GLS_CACHE
 GLS_NETLIST=$(cd "$(dirname "$netlist")" && pwd)/$(basename "$netlist")
 GLS_CACHE=$out/cache
 echo "gls: running ${lists[*]} on $jobs jobs, logs in $out"
+rm -rf "$out/sim"
+
+# Report the cycle that each running test has reached, every 30 s
+(
+  while sleep 30; do
+    while read -r _ name _; do
+      log=$out/sim/$name/run.log
+      [[ -f $log && ! -f $out/sim/$name/result ]] || continue
+      line=$(grep -h '^\[[0-9]*\]' "$log" | tail -1)
+      echo "gls: $name running, ${line:-compiling}"
+    done <"$out/jobs.txt"
+  done
+) 2>/dev/null &
+reporter=$!
+
 dv/run_tests.sh --out "$out" --jobs "$jobs" --sim "$sim_run" "${lists[@]}"
 rc=$?
+kill "$reporter" 2>/dev/null
 
 # Sum up the known-output checks and the reset walks of this run
 while read -r _ name _; do
