@@ -12,6 +12,10 @@ LAYOUT_SETS := 64
 TEST_LISTS := $(wildcard dv/*/tests.txt dv/unit/*/tests.txt)
 FORMAL_PROOFS := $(wildcard formal/*.sby)
 FORMAL_TOOLS := sby yosys yosys-abc
+NETLIST := $(BUILD)/synth/frb_top.v
+SYNTH_SOURCES := $(RTL_F) $(shell grep -v '^[-+]' $(RTL_F)) syn/frb_top.sdc tools/synth.tcl
+GLS_LIST := dv/top/tests_gls.txt
+GLS_F := dv/top/files_gls.f
 
 .DEFAULT_GOAL := all
 
@@ -19,7 +23,7 @@ include tools/flow.mk
 
 RUN_TESTS := dv/run_tests.sh --out $(BUILD)/test --jobs $(JOBS)
 
-.PHONY: all lint lint-lists test test-verilator elab synth mutants coverage model clean tools-check tool-versions formal
+.PHONY: all lint lint-lists test test-verilator elab synth gls mutants coverage model clean tools-check tool-versions formal
 
 all: lint test elab
 
@@ -33,6 +37,12 @@ lint-lists:
 	done
 	@for f in $$(grep -v '^-' $(RTL_F) $(SIM_F) | cut -d: -f2); do \
 	  [ -f "$$f" ] || { echo "$$f is listed but missing"; exit 1; }; \
+	done
+	@for f in $(wildcard rtl/sim/*.sv); do \
+	  grep -qx "$$f" $(GLS_F) || { echo "$$f is missing from $(GLS_F)"; exit 1; }; \
+	done
+	@for f in $$(grep -v '^[-+]' $(GLS_F)); do \
+	  [ -f "$$f" ] || { echo "$$f is listed in $(GLS_F) but missing"; exit 1; }; \
 	done
 
 lint: lint-lists
@@ -60,6 +70,14 @@ elab:
 synth:
 	@mkdir -p $(BUILD)/synth
 	$(SYNTH_CMD) $(BUILD)/synth $(RTL_F) syn/frb_top.sdc 2>&1 | tee $(BUILD)/synth/synth.log
+
+# Synthesize again when the netlist is missing or older than an input
+$(NETLIST): $(SYNTH_SOURCES)
+	$(MAKE) synth
+
+gls: $(NETLIST)
+	dv/run_gls.sh --out $(BUILD)/gls --jobs $(JOBS) --sim $(GLS_RUN) --netlist $(NETLIST) \
+	  --synth-log $(BUILD)/synth/synth.log $(addprefix --source ,$(SYNTH_SOURCES)) $(GLS_LIST)
 
 # Fail plainly when a tool is missing
 tools-check:
@@ -102,4 +120,4 @@ model:
 	$(MAKE) -C model
 
 clean:
-	rm -rf $(BUILD)/test $(BUILD)/synth $(BUILD)/mutants $(BUILD)/coverage $(BUILD)/formal
+	rm -rf $(BUILD)/test $(BUILD)/synth $(BUILD)/gls $(BUILD)/mutants $(BUILD)/coverage $(BUILD)/formal

@@ -324,6 +324,120 @@ reports an error. A build error or a wall-clock time-out is not a kill. The
 last run of ``make mutants`` killed 39, and row 13 survived. It is waived with
 its reason in ``dv/mutants/waivers.txt``.
 
+Gate-level simulation
+=====================
+
+``make gls`` runs the top-level testbench on the netlist that ``make synth``
+writes (``build/synth/frb_top.v``), with the macro models of ``rtl/sim/`` and
+the PDK's RVT cell models. The cells have no delays and no timing checks, so
+the run checks function and reset, not timing. The target synthesizes again
+first when the netlist is missing or older than an RTL file, the constraints
+or the synthesis script, and it refuses a netlist whose synthesis run did not
+pass. The tests are listed in ``dv/top/tests_gls.txt`` and judged as in
+section `Start state, watchdogs and verdict`_, with ``dv/known_failures.txt``.
+
+The netlist variant of the testbench is compiled from ``dv/top/files_gls.f``,
+which defines ``FRB_GLS``. It leaves out the bound checkers of ``rtl/chk/``,
+because they reach into the RTL's internals, and keeps the testbench's own
+protocol checkers and reference model. Under ``FRB_GLS`` the interface nets
+that the block drives carry a delay of 1 ns, a tenth of the testbench's clock
+period. The netlist's flops change the outputs within the time step of the
+clock edge at which the agents sample them, and the delay keeps that sampling
+on the values from before the edge, as in an RTL run.
+
+Every flop and memory word starts at X, with no random start state. The
+known-output checker ``frb_tb_known_chk`` samples the outputs below at every
+falling clock edge, from the first one after reset is asserted to the end of
+the test. The outputs are also checked while ``rst_n`` is low, because
+*Fribourg-LLC interface*, section Reset, holds every valid and ready output
+low during reset, and an unknown output there would break that rule.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Port
+     - Outputs checked at every falling edge
+   * - ``s0_axi``, ``s1_axi``
+     - ``AWREADY``, ``WREADY``, ``ARREADY``, ``BVALID``, ``BRESP``,
+       ``RVALID``, ``RRESP``, ``RLAST``, and also ``BID`` while ``BVALID`` is
+       high, ``RID`` while ``RVALID`` is high and ``RDATA`` on a beat with
+       OKAY or EXOKAY
+   * - ``m_axi``
+     - ``AWVALID``, ``WVALID``, ``WLAST``, ``ARVALID``, ``BREADY``,
+       ``RREADY``, and also the AW and AR fields and ``WDATA`` and ``WSTRB``
+       while their valid is high
+   * - Streams
+     - ``dig_tready``, ``stash_tready``
+   * - APB and interrupt
+     - ``apb_pready``, ``apb_pslverr``, ``irq``, and also ``apb_prdata`` on a
+       read that completes without an error
+
+A run with ``+known_outputs`` fails on the first unknown value of each
+signal, naming it, and fails when it has checked no cycle in reset or fewer
+than 1,200 cycles after the last release of reset (the walk may take 1,024).
+Every other netlist run prints the same summary without judging it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 20 44 14
+
+   * - Test
+     - Test of the RTL run
+     - What is checked on the netlist
+     - Status
+   * - ``gls_reset_known``
+     - ``top_reset_access``
+     - Reset held 8 cycles with the clock running, released, walk and
+       accesses, then a second reset with accesses right after the walk.
+       Known outputs judged (``+known_outputs``)
+     - fails
+   * - ``gls_mix_short``
+     - ``top_mix_short``
+     - A short mix of reads, writes and atomics from both ports, with
+       counters in every lane mode, checked against the reference model
+     - passes
+   * - ``gls_reset_mid``
+     - ``top_reset_mid_1``
+     - Resets asserted between clock edges in mid-traffic
+     - passes
+   * - ``gls_random``
+     - ``top_random_1``
+     - 1,000 random bursts a port over 192 lines
+     - passes
+   * - ``gls_amo_random``
+     - ``top_amo_random_1``
+     - Random traffic with atomics, fill and write-back errors and a reset
+     - passes
+
+The netlist runs are the RTL tests at full length, except that
+``top_mix_short`` is short by design. The status column gives the result of
+the last ``make gls`` run, which took 7 min 47 s on two jobs after 1 min 56 s
+of ``make synth``, on a machine shared with other jobs. The runs took 81 s
+(``gls_reset_known``, 2,431 cycles), 93 s (``gls_mix_short``, 2,857 cycles),
+161 s (``gls_reset_mid``, 7,073 cycles), 263 s (``gls_random``, 13,900
+cycles) and 223 s (``gls_amo_random``, 20,343 cycles). In the three runs
+that time the walk after a second reset (``gls_reset_known``,
+``gls_reset_mid`` and ``gls_amo_random``), ``STATUS.INIT_DONE`` first read
+as set 513 cycles after the release, as in the RTL runs.
+
+``gls_reset_known`` is listed in ``dv/known_failures.txt``. On the netlist,
+``BRESP``, ``RRESP`` and ``RLAST`` of both subordinate ports and the memory
+port's ``WLAST`` are unknown in reset and after it, until the register or
+queue entry that drives them is first written. ``RRESP`` and ``RLAST`` come
+from the order tracker's R register and ``BRESP`` from its B queue, neither
+of which is reset, and ``WLAST`` from the memory interface's W register,
+which is not reset either. These seven were unknown in all five runs, and
+every other output in the table was known at every sampled edge of them. In a
+copy of ``rtl/`` with the seven outputs gated by their valid signals,
+``gls_reset_known`` found no unknown output.
+
+The netlist runs take the macro models as they are. Today's models hold read
+data until the next read. A probe with models whose read data is unknown on a
+cycle after one without a read fails ``top_mix_short`` at cycle 1,060, on the
+netlist and in an RTL run from unknown values alike, because the block relies
+on held read data (see the README's known issues).
+
 Formal proofs
 =============
 
@@ -1022,6 +1136,11 @@ tests check results and AtomicLoad old values through the model.
    * - ``top_amo_random_1`` to ``_3``
      - Random traffic with atomics, fill and write-back errors, and a reset in
        mid-traffic, with every counter checked after each round
+   * - ``top_mix_short``
+     - A short mix of random bursts and atomics from both ports (60 bursts and
+       120 atomics a port unless ``+mix_plain`` or ``+mix_atomics`` is given),
+       with every counter checked at the end. It is short enough to run on
+       the netlist too (``gls_mix_short``)
    * - ``top_amo_mode``
      - Every lane mode in turn on one counter, then ``PART_MODE`` writes while
        eight atomics are in flight: each takes the old mode or the new one

@@ -58,6 +58,7 @@ make lint elab mutants formal coverage test
 | `make mutants` | Runs the deliberate test bugs of `dv/mutants/mutants.tsv`, each on a copy of `rtl/`, against its test |
 | `make coverage` | Runs every test of `make test` in Verilator with line and branch coverage and every flop started at zero, then reports the covered points of each file in `rtl/` (in `build/coverage/`). It fails below 90%. Exclusions and their reasons are in `dv/coverage_waivers.txt`, which holds none today |
 | `make synth` | Full-size synthesis to ASAP7 with the SRAM macros: flops per slice and per block, worst paths (in `build/synth/`) |
+| `make gls` | Runs the top-level tests of `dv/top/tests_gls.txt` on the netlist of `make synth`, from unknown start values, with the macro models and the PDK's cell models and no delays, and checks that the control outputs are known from reset on (in `build/gls/`). It synthesizes first when the netlist is missing or older than its inputs |
 | `make model` | Model-checks the two Murphi models in `model/` (needs the Debian package `rumur`; not part of CI) |
 
 The tools behind each step and their versions are described in
@@ -73,6 +74,9 @@ The tools behind each step and their versions are described in
 | Stash stream beside sketch updates, ring with room | one beat a cycle with no drops, updates at 0.8 | 1.000 beats a cycle, no drops, 0.824 updates (`top_perf_stash`) | `make test` |
 | Digests a cycle while a fully dirty bank retires | none set | 0.738 (`top_perf_swap`) | `make test` |
 | Reset walk, reset to STATUS.INIT_DONE | at most 1,024 cycles | 513 cycles (`top_reset_access`) | `make test` |
+| Reset walk on the netlist, reset to STATUS.INIT_DONE | at most 1,024 cycles | 513 cycles (`gls_reset_known`) | `make gls` |
+| Control outputs known on the netlist from an unknown start, in and after reset | every one | 7 of 27 unknown until first written: `BRESP`, `RRESP` and `RLAST` of both subordinate ports and `m_axi_wlast` (`gls_reset_known`, fails) | `make gls` |
+| Top-level tests passing on the netlist | every one | 4 of 5, and `gls_reset_known` fails on the outputs above | `make gls` |
 | Fill bandwidth, streaming misses, 100-cycle memory | about 16 GB/s | 12.3 GB/s (`top_fill_bandwidth`, fails) | `make test` |
 | Flops per slice instance, outside macros | under 12,000 | 8,527 | `make synth` |
 | Flops of the whole block divided by four | under 12,000 | 11,480 | `make synth` |
@@ -93,7 +97,10 @@ again since.
 ## Known issues
 
 - `top_fill_bandwidth` fails: fills reach 12.3 GB/s against the required 16 GB/s, because the 256-bit memory read channel caps fills at 12.8 GB/s at 400 MHz.
-- Place and route, the equivalence check of the routed netlist and gate-level simulation have not been run, and their make targets do not exist yet.
+- Place and route and the equivalence check of the routed netlist have not been run, and their make targets do not exist yet.
+- On the synthesized netlist started from unknown values, `s0_axi_bresp`, `s0_axi_rresp`, `s0_axi_rlast`, the same three of `s1_axi` and `m_axi_wlast` are unknown in reset and after it, until the order tracker's R register, its B queue entry or the memory interface's W register that drives them is first written, because none of these is reset (`gls_reset_known`, listed in `dv/known_failures.txt`). The AXI rules let a receiver ignore them while VALID is low. With these seven outputs gated by their VALID in a copy of `rtl/frb_top.sv`, the same run found every checked output known.
+- A probe with macro models whose read data is unknown on a cycle after one without a read (kept outside the repository) fails `top_mix_short` at cycle 1,060, in an RTL run from unknown values and on the netlist alike: the handshake outputs of `s1_axi`, then of `s0_axi` and `m_axi`, become unknown. One place that relies on held read data is the tag pipeline's T1 stage, which holds across a stall and uses the tag and PLRU RAM outputs again when the stall ends (found by reading the RTL, not confirmed in simulation). With the present models, which hold read data, the same RTL run from unknown values passes.
+- Gate-level simulation runs the synthesized netlist without delays or timing checks. It relies on the simulator taking the macro models' inputs from before the clock edge, although the cell flops change their outputs in the same time step (see `tools/README.rst`). The routed netlist has not been simulated.
 - Formal proofs cover the FIFO, the write-back buffer and the maintenance controller and walkers only; the MSHRs, op pool, order tracker and atomic unit have none.
 - Timing is known only from the synthesis layout estimate. Its worst path (+87.6 ps) runs through the APB read multiplexer from `apb_penable` to `apb_prdata`. Before wide nets are buffered, synthesis reports -339 ps; these paths have not been shortened further.
 - The order tracker leaves a beat read from its slot RAM in the RAM's output register until the R register is free. The register-file models hold read data until the next read, but the macros' Liberty files do not state it.
