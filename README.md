@@ -99,7 +99,7 @@ again since.
 - `top_fill_bandwidth` fails: fills reach 12.3 GB/s against the required 16 GB/s, because the 256-bit memory read channel caps fills at 12.8 GB/s at 400 MHz.
 - Place and route and the equivalence check of the routed netlist have not been run, and their make targets do not exist yet.
 - On the synthesized netlist started from unknown values, `s0_axi_bresp`, `s0_axi_rresp`, `s0_axi_rlast`, the same three of `s1_axi` and `m_axi_wlast` are unknown in reset and after it, until the order tracker's R register, its B queue entry or the memory interface's W register that drives them is first written, because none of these is reset (`gls_reset_known`, listed in `dv/known_failures.txt`). The AXI rules let a receiver ignore them while VALID is low. With these seven outputs gated by their VALID in a copy of `rtl/frb_top.sv`, the same run found every checked output known.
-- A probe with macro models whose read data is unknown on a cycle after one without a read (kept outside the repository) fails `top_mix_short` at cycle 1,060, in an RTL run from unknown values and on the netlist alike: the handshake outputs of `s1_axi`, then of `s0_axi` and `m_axi`, become unknown. One place that relies on held read data is the tag pipeline's T1 stage, which holds across a stall and uses the tag and PLRU RAM outputs again when the stall ends (found by reading the RTL, not confirmed in simulation). With the present models, which hold read data, the same RTL run from unknown values passes.
+- A probe with macro models whose read data is unknown on a cycle after one without a read (kept outside the repository) fails `top_mix_short` at cycle 1,060, in an RTL run from unknown values and on the netlist alike: the handshake outputs of `s1_axi`, then of `s0_axi` and `m_axi`, become unknown. A probe bound into the tag pipeline of the RTL run found the first use of unknown data in slice 2 at cycle 1,058, in an op whose line address was unknown. Reading the RTL points to the op pool, which reads an op's header from its header RAM as the op enters T0 and offers the RAM output until the tag pipeline takes the op, so an op that waits in T0 is offered with a header that only a held RAM output keeps. The tag pipeline's T1 stage, which holds across a stall and uses the tag and PLRU RAM outputs again when the stall ends, relies on held read data in the same way. With the present models, which hold read data, the same RTL run from unknown values passes.
 - Gate-level simulation runs the synthesized netlist without delays or timing checks. It relies on the simulator taking the macro models' inputs from before the clock edge, although the cell flops change their outputs in the same time step (see `tools/README.rst`). The routed netlist has not been simulated.
 - Formal proofs cover the FIFO, the write-back buffer and the maintenance controller and walkers only; the MSHRs, op pool, order tracker and atomic unit have none.
 - Timing is known only from the synthesis layout estimate. Its worst path (+87.6 ps) runs through the APB read multiplexer from `apb_penable` to `apb_prdata`. Before wide nets are buffered, synthesis reports -339 ps; these paths have not been shortened further.
