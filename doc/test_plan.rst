@@ -412,14 +412,15 @@ Every other netlist run prints the same summary without judging it.
 
 The netlist runs are the RTL tests at full length, except that
 ``top_mix_short`` is short by design. The status column gives the result of
-the last ``make gls`` run, which took 7 min 47 s on two jobs after 1 min 56 s
-of ``make synth``, on a machine shared with other jobs. The runs took 81 s
-(``gls_reset_known``, 2,431 cycles), 93 s (``gls_mix_short``, 2,857 cycles),
-161 s (``gls_reset_mid``, 7,073 cycles), 263 s (``gls_random``, 13,900
-cycles) and 223 s (``gls_amo_random``, 20,343 cycles). In the three runs
-that time the walk after a second reset (``gls_reset_known``,
-``gls_reset_mid`` and ``gls_amo_random``), ``STATUS.INIT_DONE`` first read
-as set 513 cycles after the release, as in the RTL runs.
+the last ``make gls`` run, which took 6 min 58 s on two jobs, on a machine
+shared with other jobs, with a netlist that ``make synth`` had written in
+1 min 56 s. The runs took 74 s (``gls_reset_known``, 2,431 cycles), 91 s
+(``gls_mix_short``, 2,857 cycles), 136 s (``gls_reset_mid``, 7,073 cycles),
+237 s (``gls_random``, 13,900 cycles) and 207 s (``gls_amo_random``, 20,343
+cycles). In the three runs that time the walk after a second reset
+(``gls_reset_known``, ``gls_reset_mid`` and ``gls_amo_random``),
+``STATUS.INIT_DONE`` first read as set 513 cycles after the release, as in
+the RTL runs.
 
 ``gls_reset_known`` is listed in ``dv/known_failures.txt``. On the netlist,
 ``BRESP``, ``RRESP`` and ``RLAST`` of both subordinate ports and the memory
@@ -516,6 +517,9 @@ The status column of the tables below gives the result of the last full
 ``make test`` run of this build. All 376 runs of the 188 listed tests were
 made, 80 top-level, 43 slice and 65 unit tests in each simulator, and 374
 passed. The two failures are the known failure below, in each simulator.
+``top_mix_short`` was added after that run. A later run of every top-level
+test alone (81 tests, 162 runs) passed 160, with ``top_fill_bandwidth``
+failing as expected in each simulator.
 
 .. list-table::
    :header-rows: 1
