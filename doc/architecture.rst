@@ -528,10 +528,13 @@ rows of a 64 x 256 1R1W data RAM, so a slice never waits for a port's
 ordering. The R side sends beats from the oldest ready slot that waits for
 nobody, and bypasses the RAM when that slot is first in line.
 
-R leaves from one register. A beat read from the RAM waits in the RAM's output
-register until the R register is free, because the RAM holds its read data
-until the next read. The R side thus keeps one beat a cycle with one register,
-and ``RREADY`` reaches the beat selection in the same cycle.
+R leaves from one register. The register-file macros keep read data for the
+cycle after the read only, so a beat read from the RAM that finds the R
+register full is read again from the same row in every cycle until it moves
+on. Its slot stays allocated while it waits, so the row cannot be written by
+a new visit. The R side thus keeps one beat a cycle with one register, and
+``RREADY`` reaches the beat selection and the RAM's read enable and address
+in the same cycle.
 
 Write bursts take one of 16 write entries, which count their visit
 acknowledgements and send B in AW order per ID. An AtomicLoad takes a read slot

@@ -112,6 +112,12 @@ module frb_order_tracker
   // Beat pipeline and R queue
   logic                                        pend_valid_q;
   logic                                        pend_push;
+  logic                                        pend_hold;
+  logic       [  RD_TAG_W-1:0]                 pend_slot_q;
+  logic                                        pend_half_q;
+  logic                                        ram_re;
+  logic       [  RD_TAG_W-1:0]                 ram_raddr_slot;
+  logic                                        ram_raddr_half;
   logic                                        pend_free;
   logic                                        r_room;
   beat_meta_t                                  pend_meta_q;
@@ -256,10 +262,11 @@ module frb_order_tracker
       (rsp_slot == sel_slot) && (xbar_trk_rsp.half == sel_need_half);
 
   // Load the R register when it is empty or being taken. A beat read from
-  // the RAM waits in the RAM's output register, which holds its data until
-  // the next read, so one R register keeps one beat a cycle going.
+  // the RAM that cannot move on is read again from the same row in the next
+  // cycle, because the macros keep read data for one cycle only.
   assign r_room = !r_valid_q || axi_trk_r_ready;
   assign pend_push = pend_valid_q && r_room;
+  assign pend_hold = pend_valid_q && !r_room;
   assign pend_free = !pend_valid_q || pend_push;
   assign issue_slow = sel_valid && (sel_zero || sel_from_ram) && pend_free;
   assign issue_fast = sel_valid && sel_bypass && r_room;
@@ -321,7 +328,9 @@ module frb_order_tracker
       slot_amo_q       <= '0;
     end else begin
       for (int s = 0; s < RD_SLOTS; s++) begin
-        if (slot_valid_q[s] && slot_sent_q[s] && (slot_err_q[s] || (&slot_arrived_q[s]))) begin
+        // Keep a slot whose last beat still waits, so its row is not written again
+        if (slot_valid_q[s] && slot_sent_q[s] && (slot_err_q[s] || (&slot_arrived_q[s])) &&
+            !(pend_hold && (pend_slot_q == RD_TAG_W'(s)))) begin
           slot_valid_q[s] <= 1'b0;
         end
         if (release_slot && (slot_wait_slot_q[s] == sel_slot)) begin
@@ -369,14 +378,19 @@ module frb_order_tracker
     end
   end
 
+  // Read the chosen row, or the waiting beat's row again
+  assign ram_re = pend_hold ? !pend_meta_q.zero : (issue_slow && !sel_zero);
+  assign ram_raddr_slot = pend_hold ? pend_slot_q : sel_slot;
+  assign ram_raddr_half = pend_hold ? pend_half_q : sel_need_half;
+
   // Hold the response beats, one row a half
   frb_ram_1r1w #(
       .DEPTH(RD_SLOTS * HALVES),
       .WIDTH(DATA_W)
   ) u_rsp_ram (
       .clk  (clk),
-      .re   (issue_slow && !sel_zero),
-      .raddr({sel_slot, sel_need_half}),
+      .re   (ram_re),
+      .raddr({ram_raddr_slot, ram_raddr_half}),
       .rdata(ram_rdata),
       .we   (rsp_data),
       .waddr({rsp_slot, xbar_trk_rsp.half}),
@@ -384,7 +398,7 @@ module frb_order_tracker
       .wmask('1)
   );
 
-  // Carry the beat through the RAM read, and hold it there until it is queued
+  // Carry the beat through the RAM read until it is queued
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pend_valid_q <= 1'b0;
@@ -396,6 +410,8 @@ module frb_order_tracker
   always_ff @(posedge clk) begin
     if (issue_slow) begin
       pend_meta_q <= sel_meta;
+      pend_slot_q <= sel_slot;
+      pend_half_q <= sel_need_half;
     end
   end
 

@@ -96,7 +96,6 @@ again since.
 - Place and route, the equivalence check of the routed netlist and gate-level simulation have not been run, and their make targets do not exist yet.
 - Formal proofs cover the FIFO, the write-back buffer and the maintenance controller and walkers only; the MSHRs, op pool, order tracker and atomic unit have none.
 - Timing is known only from the synthesis layout estimate. Its worst path (+87.6 ps) runs through the APB read multiplexer from `apb_penable` to `apb_prdata`. Before wide nets are buffered, synthesis reports -339 ps; these paths have not been shortened further.
-- The order tracker leaves a beat read from its slot RAM in the RAM's output register until the R register is free. The register-file models hold read data until the next read, but the macros' Liberty files do not state it.
 - No write-back entry is reserved for a maintenance op at issue. The slice cancels a CLEAN or CLEAN_INVALIDATE that finds no free entry and blocks the maintenance source, so the retire of a fully dirty bank lowers the digest rate to 0.738 a cycle while it runs (`top_perf_swap`).
 - The sketch rate beside the full stash stream (0.824 row updates a cycle per slice, `top_perf_stash`) clears its target of 0.8 by a small margin.
 - An engine's maintenance command is accepted only when it starts, so the engine holds it while it is queued. SLVERR acknowledgements of an engine's command (a ZERO by range that finds an empty mask) are not reported, because the engines have no error input.
