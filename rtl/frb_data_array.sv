@@ -156,6 +156,7 @@ module frb_data_array
   logic                  reread_q;
   logic                  fill_meets_d2;
   logic                  reread_issue;
+  logic                  hold_d2;
 
   // Fill beat
   pair_t                 fill_pair;
@@ -241,18 +242,19 @@ module frb_data_array
   assign write_pair_d2 = displace_d2 ? pair_of(cb_da_d2_way, cb_da_d2_set[WAY_W:0]) : pair_d2;
   assign write_row_d2 = displace_d2 ? cb_da_d2_set[SET_W-1:1] : row_d2;
 
-  // A fill beat may write the pair whose read the data stage holds, and the
-  // macro does not keep its read data across a write, so read the row again
+  // The macros keep read data for one cycle only, so read the row of an op
+  // that stays in the data stage again in every cycle. A fill beat that
+  // writes the pair takes the macro instead, and the op then waits a cycle
+  // for the read that follows.
+  assign hold_d2 = op_valid_d2_q && !op_fire_d2;
   assign fill_meets_d2 = mshr_da_fill_valid && (fill_pair == pair_d2);
-  assign reread_issue = reread_q && !fill_meets_d2;
+  assign reread_issue = hold_d2 && op_d2_q.rd_line && !fill_meets_d2;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       reread_q <= 1'b0;
-    end else if (reread_q) begin
-      reread_q <= fill_meets_d2;
     end else begin
-      reread_q <= op_valid_d2_q && !op_fire_d2 && op_d2_q.rd_line && fill_meets_d2;
+      reread_q <= hold_d2 && op_d2_q.rd_line && fill_meets_d2;
     end
   end
 
@@ -270,9 +272,11 @@ module frb_data_array
   assign op_fire_d1 = op_valid_d1 && !fill_blocks_d1
       && (!op_valid_d2_q || (op_fire_d2 && !write_blocks_d1));
 
-  // Read the write data, or the operand of an atomic, with the line
-  assign da_pool_wd_rd_en = op_fire_d1 && (op_d1.use_wd || (op_d1.amo && (op_d1.kind == OP_ATOMIC)));
-  assign da_pool_wd_rd_idx = op_d1.pool_idx;
+  // Read the write data, or the operand of an atomic, with the line, and
+  // again in every cycle that the op stays in the data stage
+  assign da_pool_wd_rd_en = hold_d2 ? (op_d2_q.use_wd || (op_d2_q.amo && (op_d2_q.kind == OP_ATOMIC)))
+      : (op_fire_d1 && (op_d1.use_wd || (op_d1.amo && (op_d1.kind == OP_ATOMIC))));
+  assign da_pool_wd_rd_idx = hold_d2 ? op_d2_q.pool_idx : op_d1.pool_idx;
 
   // Advance the data stage
   always_ff @(posedge clk or negedge rst_n) begin

@@ -167,6 +167,8 @@ module frb_op_pool
   /* verilator lint_off UNUSEDSIGNAL */  // padding bits above the header
   logic       [  HDR_RAM_W-1:0]              hdr_rdata;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic                                      hdr_re;
+  logic       [     POOL_W-1:0]              hdr_raddr;
   entry_hdr_t                                t0_hdr;
 
   // Follow a list link; indices past the pool read zero
@@ -526,17 +528,20 @@ module frb_op_pool
   assign pool_tp_t0_mshr     = t0_mshr_q;
   assign pool_tp_t0_fill_err = t0_fill_err_q;
 
-  // Header RAM, read as the op enters T0
+  // Header RAM, read as the op enters T0, and again in every cycle that T0
+  // holds it, because the macros keep read data for one cycle only
   assign hdr_wdata           = HDR_RAM_W'({first_src, first_flit.hdr});
   assign t0_hdr              = entry_hdr_t'(hdr_rdata[$bits(entry_hdr_t)-1:0]);
+  assign hdr_re              = t0_free ? load_fire : t0_valid_q;
+  assign hdr_raddr           = t0_free ? load_idx : t0_idx_q;
 
   frb_ram_1r1w #(
       .DEPTH(RAM_DEPTH),
       .WIDTH(HDR_RAM_W)
   ) u_hdr_ram (
       .clk  (clk),
-      .re   (load_fire),
-      .raddr(load_idx),
+      .re   (hdr_re),
+      .raddr(hdr_raddr),
       .rdata(hdr_rdata),
       .we   (first_fire),
       .waddr(free_idx),

@@ -189,6 +189,7 @@ module frb_tag_pipe
 
   // Control
   logic                         stall;
+  logic                         t1_reread;
   logic                         t0_take;
   logic                         t0_kill;
   pipe_op_t                     t0_op;
@@ -201,6 +202,8 @@ module frb_tag_pipe
   logic       [  TAG_RAM_W-1:0] tag_ram_wdata;
   logic       [  TAG_RAM_W-1:0] tag_ram_rdata;
   logic                         plru_ram_we;
+  logic                         plru_ram_re;
+  logic       [PLRU_ROW_AW-1:0] plru_ram_raddr;
   logic       [PLRU_ROW_AW-1:0] plru_ram_waddr;
   logic       [ PLRU_ROW_W-1:0] plru_ram_wdata;
   logic       [ PLRU_ROW_W-1:0] plru_ram_wmask;
@@ -306,10 +309,16 @@ module frb_tag_pipe
   // Drop the op of a source that T2 cancels this cycle; the pool rewinds it
   assign t0_kill          = t2_cancel && !pool_tp_t0_replay && (pool_tp_t0_src == t2_op_q.src);
 
-  // Tag and PLRU RAMs
-  assign tag_ram_ce       = init_busy_q || t2_tag_we || t0_take;
+  // Tag and PLRU RAMs. The macros keep read data for one cycle only, so T1's
+  // set is read again in every cycle that the pipeline holds.
+  assign t1_reread        = stall && t1_valid_q;
+  assign tag_ram_ce       = init_busy_q || t2_tag_we || t0_take || t1_reread;
   assign tag_ram_we       = init_busy_q || t2_tag_we;
-  assign tag_ram_addr     = init_busy_q ? init_set_q : (t2_tag_we ? t2_set_idx : t0_set);
+  assign tag_ram_addr     = init_busy_q ? init_set_q :
+      (t2_tag_we ? t2_set_idx : (t1_reread ? t1_set_idx : t0_set));
+  assign plru_ram_re      = t0_take || t1_reread;
+  assign plru_ram_raddr   = t1_reread ? t1_set_idx[SET_W-1:PLRU_SLOT_SEL_W] :
+      t0_set[SET_W-1:PLRU_SLOT_SEL_W];
   assign tag_ram_wdata    = init_busy_q ? '0 : t2_new_set;
 
   frb_ram_1p #(
@@ -343,8 +352,8 @@ module frb_tag_pipe
       .WIDTH(PLRU_ROW_W)
   ) u_plru_ram (
       .clk  (clk),
-      .re   (t0_take),
-      .raddr(t0_set[SET_W-1:PLRU_SLOT_SEL_W]),
+      .re   (plru_ram_re),
+      .raddr(plru_ram_raddr),
       .rdata(plru_ram_rdata),
       .we   (plru_ram_we),
       .waddr(plru_ram_waddr),

@@ -98,6 +98,7 @@ module frb_wbb
   logic                     w_beat_q;
   entry_t                   w_id_q;
   logic                     w_fire;
+  logic                     w_hold;
   logic                     w_next_beat;
   logic                     w_next_entry;
   logic                     ram_re;
@@ -271,12 +272,23 @@ module frb_wbb
       .count     (w_queue_count)
   );
 
-  // Read each beat into the RAM output, where it waits for W ready
+  // Read each beat into the RAM output. A beat that waits for W ready is read
+  // again in every cycle, because the macro keeps read data for one cycle only.
   assign w_next_beat  = w_fire && !w_beat_q;
   assign w_next_entry = (!w_valid_q || (w_fire && w_beat_q)) && w_queue_valid;
+  assign w_hold       = w_valid_q && !w_fire;
   assign w_queue_pop  = w_next_entry;
-  assign ram_re       = w_next_beat || w_next_entry;
-  assign ram_raddr    = w_next_beat ? {w_id_q, 1'b1} : {w_queue_id, 1'b0};
+  assign ram_re       = w_next_beat || w_next_entry || w_hold;
+
+  always_comb begin
+    if (w_hold) begin
+      ram_raddr = {w_id_q, w_beat_q};
+    end else if (w_next_beat) begin
+      ram_raddr = {w_id_q, 1'b1};
+    end else begin
+      ram_raddr = {w_queue_id, 1'b0};
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
