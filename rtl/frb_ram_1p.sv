@@ -105,7 +105,21 @@ module frb_ram_1p #(
       end
     end
 
+`ifdef SYNTHESIS
     assign rdata = rdata_q;
+`else
+    logic read_fresh_q;
+    logic unknown_probe;
+
+    // Show the read word for one cycle only, as the macro models do, so that
+    // a reader relying on the hold fails in simulation at every size
+    always_ff @(posedge clk) begin
+      read_fresh_q <= ce && !we;
+    end
+
+    assign unknown_probe = 1'bx;
+    assign rdata = read_fresh_q ? rdata_q : ($isunknown(unknown_probe) ? 'x : ~rdata_q);
+`endif
 
   end else begin : g_macros
 

@@ -9,18 +9,27 @@ module fakeram7_256x32 (
     output logic [31:0] rd_out
 );
 
-  logic [31:0] mem[256];
+  logic [31:0] mem           [256];
+  logic [31:0] read_q;
+  logic        read_fresh_q;
+  logic        unknown_probe;
 
-  // Write, or read and hold until the next access. The macro does not keep
-  // its read data across a write, so the output shows the written word then.
+  // Write, or read old data
   always_ff @(posedge clk) begin
+    read_fresh_q <= ce_in && !we_in;
     if (ce_in && we_in) begin
       mem[addr_in] <= wd_in;
-      rd_out       <= wd_in;
     end
     if (ce_in && !we_in) begin
-      rd_out <= mem[addr_in];
+      read_q <= mem[addr_in];
     end
   end
+
+  // Show the read word for one cycle only. The Liberty file does not promise
+  // that the output holds after a cycle without a read, or what it shows
+  // after a write, so the model drives unknowns then, or the inverted word
+  // where the simulator has two states.
+  assign unknown_probe = 1'bx;
+  assign rd_out = read_fresh_q ? read_q : ($isunknown(unknown_probe) ? 'x : ~read_q);
 
 endmodule

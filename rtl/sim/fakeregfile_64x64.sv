@@ -12,7 +12,10 @@ module fakeregfile_64x64 (
     input  logic [63:0] wmask_in
 );
 
-  logic [63:0] mem[64];
+  logic [63:0] mem           [64];
+  logic [63:0] read_q;
+  logic        read_fresh_q;
+  logic        unknown_probe;
 
   // Write the masked bits
   always_ff @(posedge wclk) begin
@@ -21,11 +24,18 @@ module fakeregfile_64x64 (
     end
   end
 
-  // Read old data and hold until the next read
+  // Read old data
   always_ff @(posedge rclk) begin
+    read_fresh_q <= ren_in;
     if (ren_in) begin
-      rdata_out <= mem[raddr_in];
+      read_q <= mem[raddr_in];
     end
   end
+
+  // Show the read word for one cycle only. The Liberty file does not promise
+  // that the output holds after a cycle without a read, so the model drives
+  // unknowns then, or the inverted word where the simulator has two states.
+  assign unknown_probe = 1'bx;
+  assign rdata_out = read_fresh_q ? read_q : ($isunknown(unknown_probe) ? 'x : ~read_q);
 
 endmodule
