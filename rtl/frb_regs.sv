@@ -48,10 +48,13 @@ module frb_regs
     input  logic                      mnt_regs_acc_err,
 
     // Engine status
-    input logic              stash_regs_ring_en,
-    input logic [PART_W-1:0] stash_regs_ring_part,
-    input logic              stash_regs_ready,
-    input logic              mnt_regs_busy,
+    input logic                 stash_regs_ring_en,
+    input logic [   PART_W-1:0] stash_regs_ring_part,
+    input logic                 stash_regs_zero_busy,
+    input logic [   PART_W-1:0] stash_regs_zero_part,
+    input logic [NUM_PARTS-1:0] skt_regs_part_busy,
+    input logic                 stash_regs_ready,
+    input logic                 mnt_regs_busy,
 
     // Engine events
     input logic skt_regs_digest_drop,
@@ -141,7 +144,8 @@ module frb_regs
   logic        [  APB_DATA_W-1:0]                 window_rdata;
   logic                                           window_err;
   logic                                           local_sel;
-  logic                                           ring_mask_empty;
+  logic        [   NUM_PARTS-1:0]                 part_busy;
+  logic                                           busy_mask_empty;
   part_mode_t                                     mode_new;
   logic                                           mode_reserved;
   logic                                           refused;
@@ -274,10 +278,22 @@ module frb_regs
   assign merged = (read_value & ~byte_mask) | (apb_pwdata & byte_mask);
   assign mode_new = part_mode_t'(merged[$bits(part_mode_t)-1:0]);
   assign mode_reserved = (mode_new.lane_w == 2'd3) || (mode_new.add_mode == 2'd3);
-  assign ring_mask_empty = stash_regs_ring_en && (decode.sel == SEL_PART_MASK) &&
-      (decode.index == stash_regs_ring_part) && (merged[NUM_WAYS-1:0] == '0);
+
+  // Keep a way in every partition that an engine's own ZERO or CLEAN may still need
+  always_comb begin
+    part_busy = skt_regs_part_busy;
+    if (stash_regs_ring_en) begin
+      part_busy[stash_regs_ring_part] = 1'b1;
+    end
+    if (stash_regs_zero_busy) begin
+      part_busy[stash_regs_zero_part] = 1'b1;
+    end
+  end
+
+  assign busy_mask_empty = (decode.sel == SEL_PART_MASK) && part_busy[decode.index] &&
+      (merged[NUM_WAYS-1:0] == '0);
   assign refused = (decode.sel == SEL_NONE) || decode.read_only ||
-      ((decode.sel == SEL_PART_MODE) && mode_reserved) || ring_mask_empty;
+      ((decode.sel == SEL_PART_MODE) && mode_reserved) || busy_mask_empty;
   assign write_ok = write && local_sel && !refused;
 
   // Read mux

@@ -38,6 +38,9 @@ module frb_sketch
     input logic       [NUM_PARTS-1:0][NUM_WAYS-1:0] regs_skt_way_mask,
     input part_mode_t [NUM_PARTS-1:0]               regs_skt_part_mode,
 
+    // Partitions of the slots that are not IDLE
+    output logic [NUM_PARTS-1:0] skt_regs_part_busy,
+
     // Events
     output logic skt_regs_digest_drop,
     output logic skt_regs_slot_idle,
@@ -165,6 +168,7 @@ module frb_sketch
       .slot_hash_load_valid  (slot_hash_load_valid),
       .slot_hash_load_row    (slot_hash_load_row),
       .slot_hash_load_data   (slot_hash_load_data),
+      .skt_regs_part_busy    (skt_regs_part_busy),
       .skt_regs_slot_idle    (skt_regs_slot_idle),
       .skt_regs_slot_ready   (skt_regs_slot_ready)
   );

@@ -48,6 +48,9 @@ module frb_sketch_slots
     output logic [ROW_ADDR_W-1:0] slot_hash_load_row,
     output logic [    LOAD_W-1:0] slot_hash_load_data,
 
+    // Partitions of the slots that are not IDLE
+    output logic [NUM_PARTS-1:0] skt_regs_part_busy,
+
     // Events
     output logic skt_regs_slot_idle,
     output logic skt_regs_slot_ready
@@ -505,8 +508,18 @@ module frb_sketch_slots
     end
   end
 
-  assign skt_regs_slot_idle     = slot_idle_q;
-  assign skt_regs_slot_ready    = slot_ready_q;
+  assign skt_regs_slot_idle  = slot_idle_q;
+  assign skt_regs_slot_ready = slot_ready_q;
+
+  // Report the partitions that the slots' ZERO and CLEAN commands need
+  always_comb begin
+    skt_regs_part_busy = '0;
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      if (state_q[s] != ST_IDLE) begin
+        skt_regs_part_busy[cfg_q[s].part] = 1'b1;
+      end
+    end
+  end
 
   // Report the engine state to the pipeline
   assign slot_pipe_enable       = enable_q;

@@ -30,6 +30,9 @@ module tb_regs;
   logic       [           2:0]                 acc_err;
   logic                                        ring_en = 0;
   logic       [    PART_W-1:0]                 ring_part = 0;
+  logic                                        zero_busy = 0;
+  logic       [    PART_W-1:0]                 zero_part = 0;
+  logic       [ NUM_PARTS-1:0]                 slot_part_busy = 0;
   logic                                        stash_ready = 0;
   logic                                        maint_busy = 0;
   logic       [           5:0]                 engine_evt = '0;
@@ -66,6 +69,9 @@ module tb_regs;
       .mnt_regs_acc_err    (acc_err[2]),
       .stash_regs_ring_en  (ring_en),
       .stash_regs_ring_part(ring_part),
+      .stash_regs_zero_busy(zero_busy),
+      .stash_regs_zero_part(zero_part),
+      .skt_regs_part_busy  (slot_part_busy),
       .stash_regs_ready    (stash_ready),
       .mnt_regs_busy       (maint_busy),
       .skt_regs_digest_drop(engine_evt[0]),
@@ -441,6 +447,56 @@ module tb_regs;
     ring_en = 0;
     wr_reg(REG_PART_MASK0 + 12'hC, 32'h0, 4'hF, error);
     check(!error && way_mask[3] == 0, "empty mask refused with the ring disabled");
+
+    $display("tb_regs: partition of a ring zeroing that has not finished");
+    wr_reg(REG_PART_MASK0 + 12'h14, 32'h00F0, 4'hF, error);
+    ring_part = 3'd1;
+    zero_busy = 1;
+    zero_part = 3'd5;
+    wr_reg(REG_PART_MASK0 + 12'h14, 32'h0, 4'hF, error);
+    check(error && way_mask[5] == 16'h00F0, "empty mask of the zeroing ring's partition accepted");
+    wr_reg(REG_PART_MASK0 + 12'h14, 32'h0100, 4'hF, error);
+    check(!error && way_mask[5] == 16'h0100, "mask with a way left refused while zeroing");
+    wr_reg(REG_PART_MASK0 + 12'h4, 32'h0, 4'hF, error);
+    check(!error && way_mask[1] == 0, "empty mask refused on the disabled ring's old partition");
+    zero_busy = 0;
+    wr_reg(REG_PART_MASK0 + 12'h14, 32'h0, 4'hF, error);
+    check(!error && way_mask[5] == 0, "empty mask refused after the zeroing finished");
+
+    $display("tb_regs: partitions of sketch slots that are not IDLE");
+    for (int p = 0; p < NUM_PARTS; p++) begin
+      wr_reg(REG_PART_MASK0 + 12'(4 * p), 32'h8001, 4'hF, error);
+    end
+    slot_part_busy = 8'b0100_0100;
+    for (int p = 0; p < NUM_PARTS; p++) begin
+      wr_reg(REG_PART_MASK0 + 12'(4 * p), 32'h0, 4'hF, error);
+      if (slot_part_busy[p]) begin
+        check(error && way_mask[p] == 16'h8001, $sformatf(
+              "empty mask of busy slot partition %0d accepted", p));
+      end else begin
+        check(!error && way_mask[p] == 0, $sformatf(
+              "empty mask of partition %0d refused with no busy slot on it", p));
+      end
+    end
+    wr_reg(REG_PART_MASK0 + 12'h18, 32'h8000, 4'b0001, error);
+    check(!error && way_mask[6] == 16'h8000, "strobed write leaving a way refused");
+    wr_reg(REG_PART_MASK0 + 12'h18, 32'h0, 4'b0010, error);
+    check(error && way_mask[6] == 16'h8000, "strobed write emptying a slot's mask accepted");
+    // Every source at once, and none
+    wr_reg(REG_PART_MASK0, 32'h0010, 4'hF, error);
+    ring_en = 1;
+    ring_part = 3'd0;
+    zero_busy = 1;
+    zero_part = 3'd0;
+    slot_part_busy = 8'b0000_0001;
+    wr_reg(REG_PART_MASK0, 32'h0, 4'hF, error);
+    check(error && way_mask[0] == 16'h0010, "empty mask accepted with every source busy");
+    ring_en = 0;
+    zero_busy = 0;
+    slot_part_busy = '0;
+    wr_reg(REG_PART_MASK0 + 12'h8, 32'h0, 4'hF, error);
+    wr_reg(REG_PART_MASK0 + 12'h18, 32'h0, 4'hF, error);
+    check(!error && way_mask[6] == 0, "empty mask refused with every slot IDLE");
 
     $display("tb_regs: reset in mid-traffic");
     @(negedge clk);
