@@ -10,7 +10,7 @@ module frb_fv_maint_walker
     input logic                   mnt_wlk_load,
     input logic                   mnt_wlk_load_by_range,
     input logic      [  LA_W-1:0] mnt_wlk_load_start_la,
-    input logic      [  LA_W-1:0] mnt_wlk_load_end_la,
+    input logic      [END_LA_W-1:0] mnt_wlk_load_end_la,
     input logic                   mnt_wlk_by_range,
     input maint_op_e              mnt_wlk_op,
     input logic      [PART_W-1:0] mnt_wlk_part,

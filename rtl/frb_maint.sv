@@ -104,6 +104,8 @@ module frb_maint
   logic        [    PART_W-1:0] sw_part_q;
   logic        [      LA_W-1:0] sw_start_q;
   logic        [      LA_W-1:0] sw_end_q;
+  logic                         sw_end_top_q;
+  logic        [  END_LA_W-1:0] sw_end_la;
   logic                         sw_done_q;
   logic                         sw_err_q;
   logic                         sw_busy;
@@ -156,7 +158,7 @@ module frb_maint
     start_lo_word    = {sw_start_q[LO_W-1:0], LINE_OFF_W'(0)};
     start_hi_word    = APB_DATA_W'(sw_start_q[LA_W-1:LO_W]);
     end_lo_word      = {sw_end_q[LO_W-1:0], LINE_OFF_W'(0)};
-    end_hi_word      = APB_DATA_W'(sw_end_q[LA_W-1:LO_W]);
+    end_hi_word      = APB_DATA_W'({sw_end_top_q, sw_end_q[LA_W-1:LO_W]});
     status_word      = '0;
     status_word.busy = sw_busy;
     status_word.done = sw_done_q;
@@ -201,11 +203,12 @@ module frb_maint
   // Write the software registers
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sw_op_q    <= MNT_CLEAN;
-      sw_scope_q <= 1'b0;
-      sw_part_q  <= '0;
-      sw_start_q <= '0;
-      sw_end_q   <= '0;
+      sw_op_q      <= MNT_CLEAN;
+      sw_scope_q   <= 1'b0;
+      sw_part_q    <= '0;
+      sw_start_q   <= '0;
+      sw_end_q     <= '0;
+      sw_end_top_q <= 1'b0;
     end else if (acc_write) begin
       if (is_cmd) begin
         sw_op_q    <= new_cmd.op;
@@ -223,6 +226,7 @@ module frb_maint
       end
       if (is_end_hi) begin
         sw_end_q[LA_W-1:LO_W] <= new_word[HI_W-1:0];
+        sw_end_top_q          <= new_word[HI_W];
       end
     end
   end
@@ -244,6 +248,9 @@ module frb_maint
       end
     end
   end
+
+  // Take an end with address bit 40 set as 2^40, whatever its other bits hold
+  assign sw_end_la = sw_end_top_q ? (END_LA_W'(1) << LA_W) : {1'b0, sw_end_q};
 
   // Queue new commands. An engine's command arrives when its valid rises.
   always_comb begin
@@ -310,7 +317,7 @@ module frb_maint
       src_cmd.by_range = sw_scope_q;
       src_cmd.part     = sw_part_q;
       src_cmd.start_la = sw_start_q;
-      src_cmd.end_la   = sw_end_q;
+      src_cmd.end_la   = sw_end_la;
     end else begin
       for (int o = 0; o < NUM_MNT_ORG; o++) begin
         if (cur_org_q == ORG_W'(o)) begin
@@ -320,7 +327,7 @@ module frb_maint
     end
   end
 
-  assign src_empty = src_cmd.by_range && !(src_cmd.start_la < src_cmd.end_la);
+  assign src_empty = src_cmd.by_range && !({1'b0, src_cmd.start_la} < src_cmd.end_la);
   assign load_walk = load && !src_empty;
   assign all_done  = (wlk_done == '1);
 
@@ -362,7 +369,7 @@ module frb_maint
       cur_op_q    <= src_cmd.op;
       cur_range_q <= src_cmd.by_range;
       cur_part_q  <= src_cmd.part;
-      cur_last_q  <= src_cmd.end_la - 1'b1;
+      cur_last_q  <= LA_W'(src_cmd.end_la - 1'b1);
     end
   end
 

@@ -11,15 +11,15 @@ module frb_maint_walker
     input logic rst_n,
 
     // Command from the controller
-    input logic                   mnt_wlk_load,
-    input logic                   mnt_wlk_load_by_range,
-    input logic      [  LA_W-1:0] mnt_wlk_load_start_la,
-    input logic      [  LA_W-1:0] mnt_wlk_load_end_la,
-    input logic                   mnt_wlk_by_range,
-    input maint_op_e              mnt_wlk_op,
-    input logic      [PART_W-1:0] mnt_wlk_part,
-    input logic      [  LA_W-1:0] mnt_wlk_last_la,
-    input logic                   mnt_wlk_clear,
+    input logic                     mnt_wlk_load,
+    input logic                     mnt_wlk_load_by_range,
+    input logic      [    LA_W-1:0] mnt_wlk_load_start_la,
+    input logic      [END_LA_W-1:0] mnt_wlk_load_end_la,
+    input logic                     mnt_wlk_by_range,
+    input maint_op_e                mnt_wlk_op,
+    input logic      [  PART_W-1:0] mnt_wlk_part,
+    input logic      [    LA_W-1:0] mnt_wlk_last_la,
+    input logic                     mnt_wlk_clear,
 
     // Ops into the slice's maintenance channel
     output logic      wlk_slc_req_valid,
@@ -116,7 +116,7 @@ module frb_maint_walker
   assign load_group = mnt_wlk_load_by_range ? mnt_wlk_load_start_la[LA_W-1:SLICE_W] : '0;
   assign load_la = own_line(load_group);
   assign load_offer = !mnt_wlk_load_by_range ||
-      ((load_la >= mnt_wlk_load_start_la) && (load_la < mnt_wlk_load_end_la));
+      ((load_la >= mnt_wlk_load_start_la) && ({1'b0, load_la} < mnt_wlk_load_end_la));
 
   // Walk, wait for acknowledgements, then for the snapshotted entries
   always_ff @(posedge clk or negedge rst_n) begin

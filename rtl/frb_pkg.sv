@@ -21,6 +21,8 @@ package frb_pkg;
   localparam int LINE_W = LINE_BYTES * 8;
   localparam int LINE_STRB_W = LINE_BYTES;
   localparam int LA_W = ADDR_W - LINE_OFF_W;
+  // An end line holds 2^LA_W, the end of the address space
+  localparam int END_LA_W = LA_W + 1;
   localparam int HALVES = LINE_W / DATA_W;
 
   // Slices and their tables
@@ -277,11 +279,11 @@ package frb_pkg;
 
   // Maintenance command; the range is [start_la, end_la) in line addresses
   typedef struct packed {
-    maint_op_e         op;
-    logic              by_range;
-    logic [PART_W-1:0] part;
-    logic [LA_W-1:0]   start_la;
-    logic [LA_W-1:0]   end_la;
+    maint_op_e           op;
+    logic                by_range;
+    logic [PART_W-1:0]   part;
+    logic [LA_W-1:0]     start_la;
+    logic [END_LA_W-1:0] end_la;
   } maint_cmd_t;
 
   // Register access handed from the APB block to an engine in the access phase

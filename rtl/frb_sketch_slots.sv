@@ -254,8 +254,8 @@ module frb_sketch_slots
   assign arm_mode = regs_skt_part_mode[cfg_q[cmd_slot].part];
   assign bank_end = {1'b0, cfg_q[cmd_slot].base}
       + ((BASE_W + 1)'(1) << (cfg_q[cmd_slot].k + 4'(arm_mode.lane_w) - 4'(K_MIN)));
-  // Refuse a bank that reaches 2^40, because its end line does not fit a range end
-  assign bank_fits = !bank_end[BASE_W];
+  // Take a bank that ends at or below 2^40
+  assign bank_fits = !bank_end[BASE_W] || (bank_end[BASE_W-1:0] == '0);
   assign arm_ok = (state_q[cmd_slot] == ST_IDLE)
       && (regs_skt_way_mask[cfg_q[cmd_slot].part] != '0) && bank_fits
       && !(cfg_q[cmd_slot].count_sketch && (arm_mode.add_mode == ADD_USAT));
@@ -477,11 +477,11 @@ module frb_sketch_slots
     end
 
     // Name the bank's line range for the controller
-    logic [LA_W-1:0] start_la;
-    logic [LA_W-1:0] lines;
+    logic [    LA_W-1:0] start_la;
+    logic [END_LA_W-1:0] lines;
 
     assign start_la = {cfg_q[slot].base, 2'b00};
-    assign lines = LA_W'(1) << (cfg_q[slot].k + 4'(cfg_q[slot].mode.lane_w) - 4'd4);
+    assign lines = END_LA_W'(1) << (cfg_q[slot].k + 4'(cfg_q[slot].mode.lane_w) - 4'd4);
 
     always_comb begin
       skt_mnt_cmd_valid[slot] = (phase_q[slot] == PH_CMD);
@@ -489,7 +489,7 @@ module frb_sketch_slots
       skt_mnt_cmd[slot].by_range = 1'b1;
       skt_mnt_cmd[slot].part = cfg_q[slot].part;
       skt_mnt_cmd[slot].start_la = start_la;
-      skt_mnt_cmd[slot].end_la = start_la + lines;
+      skt_mnt_cmd[slot].end_la = {1'b0, start_la} + lines;
     end
   end
 

@@ -176,7 +176,7 @@ module frb_stash
   logic                                    refused;
   logic                                    wr;
   logic        [      LA_W-1:0]            zero_start;
-  logic        [        LA_W:0]            zero_end;
+  logic        [  END_LA_W-1:0]            zero_end;
 
   // Ring state
   assign ring_ready = ring_en_q && !zero_wait_q;
@@ -487,10 +487,9 @@ module frb_stash
     end
   end
 
-  // A ring that ends at 2^40 has an end line the command cannot hold; its last
-  // line is left out, and the first STASH to it allocates without a fill
+  // Zero the ring's lines; a ring may end at 2^40
   assign zero_start = {rec_addr_q, 1'b0};
-  assign zero_end = {1'b0, zero_start} + ((LA_W + 1)'(LINES) << cmd_size_q);
+  assign zero_end = {1'b0, zero_start} + (END_LA_W'(LINES) << cmd_size_q);
 
   assign stash_mnt_cmd_valid = cmd_valid_q;
   assign stash_mnt_cmd = '{
@@ -498,7 +497,7 @@ module frb_stash
           by_range: 1'b1,
           part: rec_part_q,
           start_la: zero_start,
-          end_la: zero_end[LA_W] ? '1 : zero_end[LA_W-1:0]
+          end_la: zero_end
       };
 
   // Drop and malformed counters and their interrupt pulses

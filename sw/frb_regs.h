@@ -205,7 +205,16 @@
    (((unsigned)(part)) << FRB_MAINT_CMD_PART_SHIFT) | FRB_MAINT_CMD_START)
 
 #define FRB_MAINT_ADDR_LO_MASK      0xFFFFFFC0u
-#define FRB_MAINT_ADDR_HI_MASK      0x000000FFu
+#define FRB_MAINT_START_HI_MASK     0x000000FFu
+#define FRB_MAINT_END_HI_MASK       0x000001FFu
+/* Set in MAINT_END_HI, the end is 2^40 whatever the other end bits hold */
+#define FRB_MAINT_END_HI_TOP        (1u << 8)
+
+/* MAINT_*_HI word of a byte address; an end of 2^40 gives FRB_MAINT_END_HI_TOP */
+static inline uint32_t frb_maint_hi(uint64_t byte_addr)
+{
+  return (uint32_t)(byte_addr >> 32) & FRB_MAINT_END_HI_MASK;
+}
 
 /* MAINT_STATUS */
 #define FRB_MAINT_STATUS_BUSY       (1u << 0)

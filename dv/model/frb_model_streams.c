@@ -686,7 +686,7 @@ int frb_maint_reg_write(int addr, int value, int strb, long long t) {
       maint.end_lo = strobe_merge(maint.end_lo, (uint32_t)value, strb) & ~0x3fu;
       return 0;
     case MAINT_REG_END_HI:
-      maint.end_hi = strobe_merge(maint.end_hi, (uint32_t)value, strb) & 0xffu;
+      maint.end_hi = strobe_merge(maint.end_hi, (uint32_t)value, strb) & 0x1ffu;
       return 0;
     default:
       return 1;
@@ -713,6 +713,8 @@ long long frb_maint_first_line(void) {
 long long frb_maint_range_lines(void) {
   uint64_t first = (((uint64_t)maint.start_hi << 32) | maint.start_lo) >> 6;
   uint64_t end = (((uint64_t)maint.end_hi << 32) | maint.end_lo) >> 6;
+  /* Bit 8 of MAINT_END_HI is address bit 40: the end is then 2^40 */
+  if (maint.end_hi & 0x100u) end = ADDR_LIMIT >> 6;
   return end > first ? (long long)(end - first) : 0;
 }
 

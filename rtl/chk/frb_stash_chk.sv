@@ -125,7 +125,7 @@ module frb_stash_chk
   a_cmd_shape :
   assert property (@(posedge clk) disable iff (!rst_n)
     stash_mnt_cmd_valid |-> (stash_mnt_cmd.op == MNT_ZERO) && stash_mnt_cmd.by_range &&
-      (stash_mnt_cmd.end_la > stash_mnt_cmd.start_la));
+      (stash_mnt_cmd.end_la > {1'b0, stash_mnt_cmd.start_la}));
 
   // Registers answer at once
   a_reg_no_wait :

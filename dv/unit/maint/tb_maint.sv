@@ -426,7 +426,8 @@ module tb_maint;
     c.by_range = cmd_word[4];
     c.part = cmd_word[10:8];
     c.start_la = {shadow[2][7:0], shadow[1][31:6]};
-    c.end_la = {shadow[4][7:0], shadow[3][31:6]};
+    // Bit 8 of MAINT_END_HI is address bit 40: the end is then 2^40
+    c.end_la = shadow[4][8] ? END_LA_W'(LA_TOP + 1) : {1'b0, shadow[4][7:0], shadow[3][31:6]};
     return c;
   endfunction
 
@@ -437,7 +438,7 @@ module tb_maint;
         32'hFFFF_FFC0,
         32'h0000_00FF,
         32'hFFFF_FFC0,
-        32'h0000_00FF
+        32'h0000_01FF
     };
     if (idx >= 0 && idx < 5) shadow[idx] = merge(shadow[idx], data, strb) & mask[idx];
   endfunction
@@ -471,14 +472,14 @@ module tb_maint;
 
   // Program and start a software command
   task automatic sw_command(maint_cmd_t cmd);
-    logic [LA_W-1:0] s;
-    logic [LA_W-1:0] e;
+    logic [    LA_W-1:0] s;
+    logic [END_LA_W-1:0] e;
     s = cmd.start_la;
     e = cmd.end_la;
     wr(REG_MAINT_START_LO, {s[25:0], 6'h2A}, 4'hF, 1'b0);
     wr(REG_MAINT_START_HI, {24'hABCDEF, s[33:26]}, 4'hF, 1'b0);
     wr(REG_MAINT_END_LO, {e[25:0], 6'h15}, 4'hF, 1'b0);
-    wr(REG_MAINT_END_HI, {24'h123456, e[33:26]}, 4'hF, 1'b0);
+    wr(REG_MAINT_END_HI, {23'h091A2B, e[34:26]}, 4'hF, 1'b0);
     wr(REG_MAINT_CMD,
        32'h8000_0000 | (32'(cmd.part) << 8) | (32'(cmd.by_range) << 4) |
        32'(cmd.op) | 32'h7000_00E0,
@@ -523,10 +524,10 @@ module tb_maint;
       len = $urandom_range(400);
     end
     if (pick >= 5 && pick < 10) start = start & ~64'h3;
-    if (start + len > LA_TOP) len = LA_TOP - start;
+    if (start + len > LA_TOP + 1) len = LA_TOP + 1 - start;
     if (start + len < 0) len = -start;
     c.start_la = LA_W'(start);
-    c.end_la   = LA_W'(start + len);
+    c.end_la   = END_LA_W'(start + len);
     return c;
   endfunction
 
@@ -643,7 +644,7 @@ module tb_maint;
         wr(REG_MAINT_STATUS, 32'h0, 4'hF, 1'b1);
         rd_check(REG_MAINT_CMD, 32'h0000_0210);
         rd_check(REG_MAINT_START_LO, 32'h0000_00C0);
-        rd_check(REG_MAINT_END_HI, 32'(c.end_la[33:26]));
+        rd_check(REG_MAINT_END_HI, 32'(c.end_la[34:26]));
         enable_after(1);
       end
     join
@@ -701,10 +702,34 @@ module tb_maint;
                        by_range: 1'b1,
                        part: 3'd7,
                        start_la: LA_W'(LA_TOP - 9),
-                       end_la: LA_W'(LA_TOP)
+                       end_la: END_LA_W'(LA_TOP)
                    });
     sw_command('{op: MNT_INVAL, by_range: 1'b1, part: 3'd7, start_la: LA_W'(LA_TOP - 70),
-               end_la: LA_W'(LA_TOP)});
+               end_la: END_LA_W'(LA_TOP)});
+    wait_all();
+    check_sw_status();
+
+    $display("tb_maint: ranges that end at 2^40 reach the last line");
+    engine_command(ORG_STASH, '{
+                   op: MNT_ZERO,
+                   by_range: 1'b1,
+                   part: 3'd4,
+                   start_la: LA_W'(LA_TOP - 13),
+                   end_la: END_LA_W'(LA_TOP + 1)
+                   });
+    sw_command('{op: MNT_ZERO, by_range: 1'b1, part: 3'd5, start_la: LA_W'(LA_TOP - 30),
+               end_la: END_LA_W'(LA_TOP + 1)});
+    rd_check(REG_MAINT_END_HI, 32'h0000_0100);
+    wait_all();
+    check_sw_status();
+    // With bit 8 set the end is 2^40 whatever the other end bits hold
+    wr(REG_MAINT_START_LO, 32'hFFFF_F000, 4'hF, 1'b0);
+    wr(REG_MAINT_START_HI, 32'h0000_00FF, 4'hF, 1'b0);
+    wr(REG_MAINT_END_LO, 32'h1234_5640, 4'hF, 1'b0);
+    wr(REG_MAINT_END_HI, 32'hFFFF_FFFF, 4'hF, 1'b0);
+    rd_check(REG_MAINT_END_LO, 32'h1234_5640);
+    rd_check(REG_MAINT_END_HI, 32'h0000_01FF);
+    wr(REG_MAINT_CMD, 32'h8000_0313, 4'hF, 1'b0);
     wait_all();
     check_sw_status();
 

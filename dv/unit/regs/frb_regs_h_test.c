@@ -52,6 +52,15 @@ int frb_regs_h_check(void)
   expect(FRB_PART_MODE(FRB_LANE_32, FRB_ADD_WRAP) == FRB_PART_MODE_RESET, "PART_MODE reset");
   expect(FRB_MAINT_CMD(FRB_MAINT_ZERO, FRB_MAINT_SCOPE_RANGE, 5) == 0x80000513u, "MAINT_CMD");
 
+  printf("frb_regs.h: maintenance range words up to an end of 2^40\n");
+  expect(FRB_MAINT_START_HI_MASK == 0xFFu, "MAINT_START_HI holds address bits 39:32");
+  expect(FRB_MAINT_END_HI_MASK == 0x1FFu, "MAINT_END_HI holds address bits 40:32");
+  expect(FRB_MAINT_END_HI_TOP == 0x100u, "MAINT_END_HI bit 8 is address bit 40");
+  expect(frb_maint_hi(1ull << 40) == FRB_MAINT_END_HI_TOP, "end of 2^40");
+  expect(frb_maint_hi(0xFFFFFFFFC0ull) == 0xFFu, "last line below 2^40");
+  expect(frb_maint_hi(0x12345678C0ull) == 0x12u, "address bits 39:32");
+  expect(((uint32_t)(1ull << 40) & FRB_MAINT_ADDR_LO_MASK) == 0u, "end of 2^40 has a zero low word");
+
   printf("frb_regs.h: %u hand-worked counter addresses\n",
          (unsigned)(sizeof cases / sizeof cases[0]));
   for (unsigned i = 0; i < sizeof cases / sizeof cases[0]; i++) {

@@ -594,8 +594,7 @@ module tb_sketch;
     mnt_job_t job;
     cmd = mnt_cmd[slot];
     start_la = model.base(slot) >> 6;
-    end_la = (start_la + ((4 * model.lane_bytes(slot)) << model.k(slot)) / 64) &
-        ((64'd1 << LA_W) - 1);
+    end_la = start_la + ((4 * model.lane_bytes(slot)) << model.k(slot)) / 64;
     if (model.state[slot] == ST_CLEARING) begin
       if (cmd.op != MNT_ZERO) fail($sformatf("slot %0d: clear is op %0d", slot, cmd.op));
     end else if (model.state[slot] == ST_RETIRING) begin
@@ -609,7 +608,7 @@ module tb_sketch;
     end
     if (!cmd.by_range || cmd.part != PART_W'(model.part(
             slot
-        )) || cmd.start_la != LA_W'(start_la) || cmd.end_la != LA_W'(end_la)) begin
+        )) || cmd.start_la != LA_W'(start_la) || cmd.end_la != END_LA_W'(end_la)) begin
       fail($sformatf(
            "slot %0d: range %h to %h part %0d, expected %h to %h part %0d",
            slot,
@@ -659,7 +658,7 @@ module tb_sketch;
   endtask
 
   // Pick a bank base aligned to 256 bytes, apart for the two slots and ending
-  // at most one group below 2^40
+  // at or below 2^40
   function automatic longint unsigned pick_base(int slot, int k, int lane_log);
     longint unsigned size;
     longint unsigned base;
@@ -667,7 +666,7 @@ module tb_sketch;
     case ($urandom_range(
         3
     ))
-      0: base = (64'd1 << 40) - size - 64'd256 - 64'(slot) * (64'd1 << 20);
+      0: base = (64'd1 << 40) - size - 64'(slot) * (64'd1 << 20);
       1: base = 64'(slot) << 24;
       default: base = ({$urandom(), $urandom()} & 64'h0000_00FF_FFF0_0000) | (64'(slot) << 19);
     endcase
@@ -815,12 +814,11 @@ module tb_sketch;
     way_mask[3]  = '0;
     reg_write(REG_SLOT_CMD, 32'h1, 1'b1, "ARM with an empty mask");
     way_mask[3]  = 16'h0100;
-    // Slot 1 ends exactly at 2^40 with 16-bit lanes and runs past it with 32-bit ones
+    // Slot 1 runs past 2^40 with 32-bit lanes, and ends exactly at 2^40 with
+    // 16-bit ones, which it is armed with below
     way_mask[5]  = 16'hFFFF;
     part_mode[5] = '{add_mode: ADD_WRAP, lane_w: LANE_32};
     reg_write(REG_SLOT_CMD, 32'h11, 1'b1, "ARM of a bank past 2^40");
-    part_mode[5] = '{add_mode: ADD_USAT, lane_w: LANE_16};
-    reg_write(REG_SLOT_CMD, 32'h11, 1'b1, "ARM of a bank that ends at 2^40");
     reg_expect(REG_SLOT_STATUS, 0, 1'b0, "no slot armed by refused commands");
     arm(0);
     reg_expect(REG_SLOT_STATUS, 32'h1, 1'b0, "slot 0 CLEARING");
@@ -844,7 +842,8 @@ module tb_sketch;
     drain();
     reg_expect(REG_SLOT_STATUS, 32'h103, 1'b0, "slot 0 ACTIVE, NEXT 1");
     reg_write(REG_SLOT_CMD, 32'h2, 1'b1, "RETIRE while enabled");
-    part_mode[5] = '{add_mode: ADD_USAT, lane_w: LANE_8};
+    // The bank ends at 2^40, so its clear and retire reach the last line
+    part_mode[5] = '{add_mode: ADD_USAT, lane_w: LANE_16};
     arm(1);
     wait_state(1, ST_READY);
     reg_expect(REG_SLOT_STATUS, 32'h123, 1'b0, "slot 1 READY");

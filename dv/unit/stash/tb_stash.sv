@@ -330,10 +330,7 @@ module tb_stash;
           new_epoch();
           ref_zero_wait = 1;
           ref_cmd_start = ref_base << 1;
-          // The command's end line has 34 bits, so a ring that ends at
-          // 2^40 is zeroed up to its last line
           ref_cmd_end   = (ref_base << 1) + (64'd2 << ref_size);
-          if (ref_cmd_end >= (64'd1 << LA_W)) ref_cmd_end = (64'd1 << LA_W) - 1;
           ref_cmd_part = int'(merged[6:4]);
         end
         ref_en   = merged[0];
@@ -926,7 +923,8 @@ module tb_stash;
     reg_write_ok(A_CTRL, 32'h11);
     hold_zero = 1;
     wait_cmd();
-    if (ref_cmd_end != (64'd1 << LA_W) - 1) fail("ring ending at 2^40 has the wrong range");
+    // The zeroing of a ring that ends at 2^40 reaches the ring's last line
+    if (ref_cmd_end != (64'd1 << LA_W)) fail("ring ending at 2^40 has the wrong range");
     // Changes while enabled
     reg_write_refused(A_CTRL, 32'h21, "PART change while enabled");
     reg_write_refused(A_BASE_LO, 32'h0, "BASE_LO while enabled");
