@@ -180,6 +180,10 @@ banks in one cycle and so gets the whole line and its 64 strobes at once. The
 pool records which halves each entry holds and returns bank 0 as the upper
 half when the entry holds no lower half.
 
+The first flit's header goes into a third 1R1W RAM of 32 rows, read as the op
+enters T0. While the tag pipeline holds T0, the row is read again in every
+cycle, because the register files keep read data for one cycle only.
+
 The pool takes a second flit into bank 1 in the same cycle as another op's
 first flit into bank 0, because the banks have separate write ports. A
 two-flit op thus costs its channel two cycles but takes only one arrival slot
@@ -267,8 +271,11 @@ coalescing-buffer change. The PLRU read in T0 gets the same bypass. T2 checks
 the pending ways again against the live MSHR valid bits. No op decides on a
 stale set this way, and two misses in one set never pick the same way.
 
-When the data stage cannot take an op, T0 to T2 hold as a whole. The tag SRAM
-is not read again while held. "T2 never stalls" means that T2 never waits for
+When the data stage cannot take an op, T0 to T2 hold as a whole. The macros
+keep read data for the cycle after a read only, so the tag SRAM and the PLRU
+RAM read T1's set again in every held cycle, and T1 finds the set in the RAM
+outputs when the hold ends. No tag or PLRU write happens while the pipeline
+holds, so the read does not compete with one. "T2 never stalls" means that T2 never waits for
 an MSHR, a way or a write-back entry: it cancels instead. A hold caused by the
 data stage is allowed, because the data stage always drains.
 
@@ -340,11 +347,11 @@ freed. A victim-only dop, whose op is parked, produces no response and frees
 no entry.
 
 An op in the second cycle may wait for the response queue, the write-back
-buffer or a fill beat. The macros do not keep their read data across a write,
-and the simulation models drop it on every write. When a fill beat writes the
-pair whose read a waiting op holds, the data stage reads the row again in the
-first cycle that no fill beat uses the pair, and completes one cycle later.
-This costs one flop and no data register.
+buffer or a fill beat. The macros keep read data for the cycle after a read
+only, so the data stage reads the op's row and the pool's write data again in
+every cycle that the op waits. When a fill beat writes the pair in that cycle,
+the row is read in the next cycle that no fill beat uses the pair, and the op
+completes one cycle after that. This costs one flop and no data register.
 
 An op on a buffered line takes the line from its coalescing-buffer entry
 instead of the macros. The line source of the second cycle is therefore the
@@ -470,8 +477,9 @@ Write-back buffer
 The write-back buffer has eight entries. Its data sits in a 1R1W RAM of 16
 rows of 256 bits, two rows an entry. An entry holds the line address, sends
 its AW only when no older entry holds the same line, sends its two W beats
-after the AW, and is freed by its B. A B with an error is counted and the data
-is dropped. The buffer reports which entries are in use, for the maintenance
+after the AW, and is freed by its B. A W beat that waits for ``WREADY`` is
+read from the RAM again in every cycle. A B with an error is counted and the
+data is dropped. The buffer reports which entries are in use, for the maintenance
 completion rule.
 
 Memory interface
@@ -739,10 +747,9 @@ When software enables the ring, the engine asks the maintenance controller
 DIRTY before the first record, so a STASH hits, writes no tag and costs no
 bubble from the first record on. The command's range is held in the record
 address register and a copy of ``STASH_SIZE``, so a disable and new settings
-while the command waits do not change it. A ring that ends exactly at 2^40
-has an end line that the command's 34-bit field cannot hold. Its range then
-ends one line early, and the ring's last line is allocated by its first
-STASH.
+while the command waits do not change it. The command's end line has 35 bits,
+so a ring that ends exactly at 2^40 is zeroed up to and including its last
+line.
 
 The engine keeps ``STASH_CTRL``, ``STASH_BASE_LO``, ``STASH_BASE_HI``,
 ``STASH_SIZE``, ``STASH_PROD``, ``STASH_CONS``, ``STASH_DROP`` and
@@ -780,7 +787,10 @@ The controller steps through four states. In IDLE it waits for a queued
 command and for ``top_mnt_en``, so a command written during the reset walk
 waits there. In LOAD it takes the oldest command from its origin, registers
 its operation, scope, partition and last line (end minus one), and starts the
-walkers. An empty range goes from LOAD straight to DONE and touches no line.
+walkers. The end line of a command has 35 bits (``END_LA_W``), so a range can
+end at 2^40, and the last line below 2^40 fits the 34-bit last line. Bit 8 of
+``MAINT_END_HI`` is kept in a flop of its own, and a software end with it set
+is taken as 2^40. An empty range goes from LOAD straight to DONE and touches no line.
 RUN lasts until every walker is done. DONE pulses ``mnt_org_cmd_done`` of the
 origin, or sets ``MAINT_STATUS.DONE`` and pulses ``mnt_regs_done`` for
 software, and returns the walkers to idle.
@@ -813,8 +823,8 @@ An acknowledgement with SLVERR sets ``MAINT_STATUS.ERR`` when the running
 command is software's. The engines have no error input, so their commands
 ignore it.
 
-The unit holds about 332 flops. The controller has 136, most of them the
-software range registers (68) and the registered last line (34). Each walker
+The unit holds about 333 flops. The controller has 137, most of them the
+software range registers (69) and the registered last line (34). Each walker
 has 49: a 32-bit position, a 5-bit acknowledgement counter, the 8-bit
 snapshot, its state and the offer bit.
 
@@ -852,6 +862,14 @@ and error in the same cycle. ``apb_pready`` follows the engine's ready, which
 only ``SLOT_DATA`` holds low. Events of the slices and engines are registered
 once before they reach the counters and ``IRQ_STATUS``.
 
+A ``PART_MASKp`` write that would leave the mask empty is refused when an
+engine's own maintenance command may still need the partition. The stash
+engine reports the ring's partition while ``ENABLE`` is set and the
+partition of its zeroing command until that command is done. The sketch
+engine reports the partition of every slot that is not IDLE. These are flops
+in the engines, and every change of them follows an APB write or a
+maintenance completion, so the check in the access phase sees them current.
+
 RAMs
 ====
 
@@ -879,6 +897,10 @@ RAMs
      - 2 x 32 x 288
      - 1r1w
      - slice
+   * - Op headers
+     - 32 x 128
+     - 1r1w
+     - slice
    * - Write-back data
      - 16 x 256
      - 1r1w
@@ -891,6 +913,14 @@ RAMs
      - 64 x 64
      - 1r1w
      - block
+
+A read gives its word in the cycle after the read enable only. The macros'
+Liberty files promise nothing later, so every reader that needs the word
+longer reads the same row again. The simulation models in ``rtl/sim`` and the
+wrappers' flop arrays in simulation drive unknowns in the cycle after one
+without a read, or the inverted word where the simulator runs in two states,
+so that a reader that relies on held data fails its tests. A single-port
+macro treats a write cycle as a cycle without a read.
 
 Budgets
 =======

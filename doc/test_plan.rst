@@ -145,10 +145,13 @@ the interrupt. ``tb_regs_header`` checks the C header of the register map.
      - Flit rate with two-flit streams: 1.667 flits a cycle against 5 in 3,
        and 2.000 against 2
    * - ``regs_directed``
-     - Reset values, strobes, refusals, counters, the interrupt and a reset
-       during an APB access
+     - Reset values, strobes, refusals, counters, the interrupt, a reset
+       during an APB access, and the refusal of a ``PART_MASKp`` write that
+       empties the ring's partition, the partition of an unfinished ring
+       zeroing or that of a sketch slot that is not IDLE
    * - ``regs_header``
-     - Register offsets and fields of the C header, seven counter addresses
+     - Register offsets and fields of the C header, the ``MAINT_*_HI`` masks
+       and high words up to an end of 2^40, seven counter addresses
        worked by hand and 4,000 drawn counters against the slice and bank
        bounds
 
@@ -201,8 +204,9 @@ come only after all four markers of its slot are acknowledged. Drop,
    * - ``sketch_regs``
      - Reset values, unmapped addresses, strobes, ``WORD`` stepping on every
        access, reserved words, K outside 6 to 12, wait states on RAM words,
-       every ARM and RETIRE refusal, ``SKETCH_EPOCH`` written while enabled, and
-       the ARM of a bank that ends exactly at 2^40 refused
+       every ARM and RETIRE refusal, ``SKETCH_EPOCH`` written while enabled, the
+       ARM of a bank past 2^40 refused, and the ARM of a bank that ends exactly
+       at 2^40 taken, with its clear and retire ending at 2^40
    * - ``sketch_modes``, ``sketch_modes_backpressure``
      - 42 epochs: count-min and count-sketch in every lane width with every K
        from 6 to 12, add modes in turn, back to back so digests meet every
@@ -247,7 +251,10 @@ always ready.
      - Case
    * - ``maint_directed``
      - Reset values, unmapped addresses, strobes and reserved bits, commands
-       written before ``top_mnt_en`` wait, refusals while busy, empty ranges
+       written before ``top_mnt_en`` wait, refusals while busy, empty ranges,
+       a ZERO by range from software and from an engine that ends at 2^40
+       and reaches the last line, and ``MAINT_END_HI`` bit 8 taken as 2^40
+       whatever the other end bits hold
    * - ``maint_random``
      - Random commands from the engine channels and the register window
    * - ``maint_random_no_stall``
@@ -1107,7 +1114,8 @@ later than four cycles after its turn), and the counters and pulses.
    * - ``stash_regs``
      - Reset values, strobes, unmapped words and every refusal of
        ``STASH_CTRL``, ``STASH_BASE`` and ``STASH_SIZE``, a ring ending at
-       2^40, an enable on an empty mask (row D)
+       2^40 whose zeroing reaches its last line, an enable on an empty mask
+       (row D)
    * - ``stash_zero``
      - ``stash_tready`` and ``STATUS.STASH_READY`` held until the zeroing's
        done pulse (row E)
