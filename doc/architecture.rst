@@ -538,11 +538,10 @@ nobody, and bypasses the RAM when that slot is first in line.
 
 R leaves from one register. The register-file macros keep read data for the
 cycle after the read only, so a beat read from the RAM that finds the R
-register full is read again from the same row in every cycle until it moves
-on. Its slot stays allocated while it waits, so the row cannot be written by
-a new visit. The R side thus keeps one beat a cycle with one register, and
-``RREADY`` reaches the beat selection and the RAM's read enable and address
-in the same cycle.
+register full is captured in a 256-bit beat register in that cycle and sent
+from there. The R side thus keeps one beat a cycle, and ``RREADY`` reaches the
+beat selection in the same cycle. The beat is not read again from the RAM,
+because its slot may be freed and taken by a new visit while the beat waits.
 
 Write bursts take one of 16 write entries, which count their visit
 acknowledgements and send B in AW order per ID. An AtomicLoad takes a read slot

@@ -113,11 +113,9 @@ module frb_order_tracker
   logic                                        pend_valid_q;
   logic                                        pend_push;
   logic                                        pend_hold;
-  logic       [  RD_TAG_W-1:0]                 pend_slot_q;
-  logic                                        pend_half_q;
-  logic                                        ram_re;
-  logic       [  RD_TAG_W-1:0]                 ram_raddr_slot;
-  logic                                        ram_raddr_half;
+  logic                                        pend_held_q;
+  logic       [    DATA_W-1:0]                 pend_data_q;
+  logic       [    DATA_W-1:0]                 pend_data;
   logic                                        pend_free;
   logic                                        r_room;
   beat_meta_t                                  pend_meta_q;
@@ -262,8 +260,8 @@ module frb_order_tracker
       (rsp_slot == sel_slot) && (xbar_trk_rsp.half == sel_need_half);
 
   // Load the R register when it is empty or being taken. A beat read from
-  // the RAM that cannot move on is read again from the same row in the next
-  // cycle, because the macros keep read data for one cycle only.
+  // the RAM that cannot move on is kept in a register of its own, because the
+  // macros keep read data for one cycle only.
   assign r_room = !r_valid_q || axi_trk_r_ready;
   assign pend_push = pend_valid_q && r_room;
   assign pend_hold = pend_valid_q && !r_room;
@@ -328,9 +326,7 @@ module frb_order_tracker
       slot_amo_q       <= '0;
     end else begin
       for (int s = 0; s < RD_SLOTS; s++) begin
-        // Keep a slot whose last beat still waits, so its row is not written again
-        if (slot_valid_q[s] && slot_sent_q[s] && (slot_err_q[s] || (&slot_arrived_q[s])) &&
-            !(pend_hold && (pend_slot_q == RD_TAG_W'(s)))) begin
+        if (slot_valid_q[s] && slot_sent_q[s] && (slot_err_q[s] || (&slot_arrived_q[s]))) begin
           slot_valid_q[s] <= 1'b0;
         end
         if (release_slot && (slot_wait_slot_q[s] == sel_slot)) begin
@@ -378,19 +374,14 @@ module frb_order_tracker
     end
   end
 
-  // Read the chosen row, or the waiting beat's row again
-  assign ram_re = pend_hold ? !pend_meta_q.zero : (issue_slow && !sel_zero);
-  assign ram_raddr_slot = pend_hold ? pend_slot_q : sel_slot;
-  assign ram_raddr_half = pend_hold ? pend_half_q : sel_need_half;
-
   // Hold the response beats, one row a half
   frb_ram_1r1w #(
       .DEPTH(RD_SLOTS * HALVES),
       .WIDTH(DATA_W)
   ) u_rsp_ram (
       .clk  (clk),
-      .re   (ram_re),
-      .raddr({ram_raddr_slot, ram_raddr_half}),
+      .re   (issue_slow && !sel_zero),
+      .raddr({sel_slot, sel_need_half}),
       .rdata(ram_rdata),
       .we   (rsp_data),
       .waddr({rsp_slot, xbar_trk_rsp.half}),
@@ -402,16 +393,27 @@ module frb_order_tracker
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pend_valid_q <= 1'b0;
-    end else if (pend_free) begin
-      pend_valid_q <= issue_slow;
+      pend_held_q  <= 1'b0;
+    end else begin
+      if (pend_free) begin
+        pend_valid_q <= issue_slow;
+      end
+      pend_held_q <= pend_hold;
     end
   end
+
+  // Capture the waiting beat in the cycle its read data is valid
+  always_ff @(posedge clk) begin
+    if (pend_hold && !pend_held_q) begin
+      pend_data_q <= ram_rdata;
+    end
+  end
+
+  assign pend_data = pend_held_q ? pend_data_q : ram_rdata;
 
   always_ff @(posedge clk) begin
     if (issue_slow) begin
       pend_meta_q <= sel_meta;
-      pend_slot_q <= sel_slot;
-      pend_half_q <= sel_need_half;
     end
   end
 
@@ -421,7 +423,7 @@ module frb_order_tracker
   always_comb begin
     if (pend_valid_q) begin
       r_push_data.id   = pend_meta_q.id;
-      r_push_data.data = pend_meta_q.zero ? '0 : ram_rdata;
+      r_push_data.data = pend_meta_q.zero ? '0 : pend_data;
       r_push_data.resp = pend_meta_q.resp;
       r_push_data.last = pend_meta_q.last;
     end else begin
