@@ -112,13 +112,14 @@ module frb_ram_1p #(
     logic unknown_probe;
 
     // Show the read word for one cycle only, as the macro models do, so that
-    // a reader relying on the hold fails in simulation at every size
+    // a reader relying on the hold fails in simulation at every size. The
+    // unknown XORed with itself is unknown in four states and zero in two.
     always_ff @(posedge clk) begin
       read_fresh_q <= ce && !we;
     end
 
     assign unknown_probe = 1'bx;
-    assign rdata = read_fresh_q ? rdata_q : ($isunknown(unknown_probe) ? 'x : ~rdata_q);
+    assign rdata = read_fresh_q ? rdata_q : ~rdata_q ^ {WIDTH{unknown_probe ^ unknown_probe}};
 `endif
 
   end else begin : g_macros

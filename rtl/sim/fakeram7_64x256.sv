@@ -27,9 +27,11 @@ module fakeram7_64x256 (
 
   // Show the read word for one cycle only. The Liberty file does not promise
   // that the output holds after a cycle without a read, or what it shows
-  // after a write, so the model drives unknowns then, or the inverted word
-  // where the simulator has two states.
+  // after a write, so the model inverts the word then. The unknown XORed with
+  // itself stays unknown in four-state simulation and is zero in two-state
+  // simulation, so the output is unknown in the first and inverted in the
+  // second.
   assign unknown_probe = 1'bx;
-  assign rd_out = read_fresh_q ? read_q : ($isunknown(unknown_probe) ? 'x : ~read_q);
+  assign rd_out = read_fresh_q ? read_q : ~read_q ^ {256{unknown_probe ^ unknown_probe}};
 
 endmodule
