@@ -1038,8 +1038,8 @@ Flops
 The limit is 12,000 flops a slice outside the macros, read both as each slice
 instance and as the whole block divided by four. ``make synth`` reports both,
 and the per-unit figures below come from its report (``build/synth/flops.txt``)
-for the complete block. It gives 8,522 to 8,527 flops for the slice instances
-and 11,480 for the whole block divided by four, both under the limit. The
+for the complete block. It gives 8,521 to 8,526 flops for the slice instances
+and 11,608 for the whole block divided by four, both under the limit. The
 slice lines give slice 0.
 
 .. list-table::
@@ -1066,13 +1066,14 @@ slice lines give slice 0.
      - 387
    * - Write-back buffer and slice control
      - 1,650
-     - 667
+     - 666
    * - Slice total
      - 9,850
-     - 8,522
-   * - Order trackers, 2 x (32 read slots, 16 write entries, R register)
+     - 8,521
+   * - Order trackers, 2 x (32 read slots, 16 write entries, R register
+       and beat register)
      - 4,100
-     - 4,178
+     - 4,692
    * - Ingress units, 2 x (shared line image, one-entry AW, AR and W
        buffers)
      - 2,050
@@ -1092,19 +1093,19 @@ slice lines give slice 0.
      - 497
    * - Maintenance controller, queue, software registers and four walkers
      - 332
-     - 332
+     - 333
    * - Crossbar and top level
      - 50
      - 9
    * - Shared units, block total
      - 10,172
-     - 11,821
+     - 12,336
    * - Shared units, per slice
      - 2,543
-     - 2,955
+     - 3,084
    * - Slice with its share of the shared units
      - 12,393
-     - 11,480
+     - 11,608
 
 The first plan counted the sketch queues and the walkers in the slice. They
 are built in the sketch engine and the maintenance controller, so the slice's

@@ -74,10 +74,10 @@ The tools behind each step and their versions are described in
 | Digests a cycle while a fully dirty bank retires | none set | 0.738 (`top_perf_swap`) | `make test` |
 | Reset walk, reset to STATUS.INIT_DONE | at most 1,024 cycles | 513 cycles (`top_reset_access`) | `make test` |
 | Fill bandwidth, streaming misses, 100-cycle memory | about 16 GB/s | 12.3 GB/s (`top_fill_bandwidth`, fails) | `make test` |
-| Flops per slice instance, outside macros | under 12,000 | 8,527 | `make synth` |
-| Flops of the whole block divided by four | under 12,000 | 11,480 | `make synth` |
+| Flops per slice instance, outside macros | under 12,000 | 8,526 | `make synth` |
+| Flops of the whole block divided by four | under 12,000 | 11,608 | `make synth` |
 | Flops of a slice's coalescing buffer and lane ALU | none set (estimate 4,250) | 4,344 | `make synth` |
-| Worst setup slack at 400 MHz, slow corner, synthesis layout estimate | not negative | +87.6 ps | `make synth` |
+| Worst setup slack at 400 MHz, slow corner, synthesis layout estimate | not negative | +43.1 ps | `make synth` |
 | Line coverage of the RTL | at least 90% | 99.8%, 605 of 606 points, none waived | `make coverage` |
 | Branch coverage of the RTL | at least 90% | 99.9%, 849 of 850 points, none waived | `make coverage` |
 | Formal proofs at small sizes | every one proved, none bounded or undecided | 4 of 4 proved, 81 s on one core | `make formal` |
@@ -95,7 +95,7 @@ again since.
 - `top_fill_bandwidth` fails: fills reach 12.3 GB/s against the required 16 GB/s, because the 256-bit memory read channel caps fills at 12.8 GB/s at 400 MHz.
 - Place and route, the equivalence check of the routed netlist and gate-level simulation have not been run, and their make targets do not exist yet.
 - Formal proofs cover the FIFO, the write-back buffer and the maintenance controller and walkers only; the MSHRs, op pool, order tracker and atomic unit have none.
-- Timing is known only from the synthesis layout estimate. Its worst path (+87.6 ps) runs through the APB read multiplexer from `apb_penable` to `apb_prdata`. Before wide nets are buffered, synthesis reports -339 ps; these paths have not been shortened further.
+- Timing is known only from the synthesis layout estimate. Its worst path (+43.1 ps) runs through the APB read multiplexer, from the stash engine's `STASH_CONS` register to `apb_prdata`. Before wide nets are buffered, synthesis reports -405 ps; these paths have not been shortened further.
 - No write-back entry is reserved for a maintenance op at issue. The slice cancels a CLEAN or CLEAN_INVALIDATE that finds no free entry and blocks the maintenance source, so the retire of a fully dirty bank lowers the digest rate to 0.738 a cycle while it runs (`top_perf_swap`).
 - The sketch rate beside the full stash stream (0.824 row updates a cycle per slice, `top_perf_stash`) clears its target of 0.8 by a small margin.
 - An engine's maintenance command is accepted only when it starts, so the engine holds it while it is queued. SLVERR acknowledgements of an engine's command are not reported, because the engines have no error input. The register block refuses a mask write that would leave an engine's partition empty while its command may run, so the engines' ZERO commands always find a way.
