@@ -1079,9 +1079,10 @@ slot reads IDLE.
      - Two sparse epochs on one bank range with every bank line evicted in
        mid-epoch; untouched counters read zero in memory (row 3)
    * - ``top_sketch_drop``
-     - Updates to a bank whose partition mask was emptied: 40 drops in
-       ``CNT_UPDATE_DROP`` and ``IRQ_STATUS.UPDATE_DROP``; the counters are not
-       compared
+     - Updates to a bank whose lines were evicted and whose fills fail: 40
+       drops in ``CNT_UPDATE_DROP`` and ``IRQ_STATUS.UPDATE_DROP``; the
+       counters are not compared. The mask of an ACTIVE slot's partition
+       cannot be emptied, so a failed fill is the way to drop an update
    * - ``top_streams``
      - Both stream ports offered data for 2,000 cycles with both engines off:
        each digest and record taken is counted as dropped (2,000 digests and

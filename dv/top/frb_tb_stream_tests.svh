@@ -795,8 +795,11 @@
     wait_idle();
     wait_memory_idle();
 
-    // Every update of these digests misses with an empty mask
-    stream_part(5, 16'h0000, LANE_32, ADD_WRAP);
+    // Every update of these digests misses, and its fill fails. The mask of
+    // an ACTIVE slot's partition cannot be emptied, so a failed fill drops them.
+    for (int line = 0; line < frb_sketch_bank_bytes(0) / LINE_BYTES; line++) begin
+      mem.set_rd_err(base / LINE_BYTES + line, 1);
+    end
     frb_sketch_hold_updates(1);
     list.delete();
     epoch_digests(300, 10, list);
@@ -808,8 +811,8 @@
     expect_reg(UPDATE_DROP_ADDR, 32'(drops), "CNT_UPDATE_DROP");
     expect_irq_bit(UPDATE_DROP_BIT, "UPDATE_DROP");
 
-    // The counters are not compared: the spec leaves them open once the mask was emptied
-    stream_part(5, 16'h0001, LANE_32, ADD_WRAP);
+    // The counters are not compared: dropped updates reach no counter
+    mem.clear_errors();
     sketch_enable(0);
     slot_retire(0);
     wait_irq(SLOT_IDLE_BIT, 60000, "IRQ_STATUS.SLOT_IDLE", idle);
