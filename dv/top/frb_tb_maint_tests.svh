@@ -1245,7 +1245,7 @@
     apb.write_ok(STASH_CTRL_ADDR, 32'h70);
     frb_stash_disable();
 
-    // Slot clear, update drop on a bank removed by maintenance, and retire
+    // Slot clear, update drop on a bank removed by maintenance whose fills fail, and retire
     stream_part(2, 16'h000f);
     base = 40'h44_0000_0000;
     slot_program(0, base, 6, 0, 2);
@@ -1264,7 +1264,10 @@
     cycles(200);
     maint_start(MAINT_CLEAN_INVALIDATE, 0, 2);
     maint_wait();
-    stream_part(2, 16'h0000);
+    // The mask of an ACTIVE slot's partition cannot be emptied, so the fills fail
+    for (int line = 0; line < frb_sketch_bank_bytes(0) / LINE_BYTES; line++) begin
+      mem.set_rd_err(base / LINE_BYTES + line, 1);
+    end
     frb_sketch_hold_updates(1);
     list = '{digest(9, 5, 5)};
     send_digests(list);
@@ -1272,7 +1275,7 @@
     irq_bit_check(IRQ_UPDATE_DROP, "UPDATE_DROP");
     frb_sketch_hold_updates(0);
     expect_reg(UPDATE_DROP_ADDR, 32'(frb_sketch_update_drops()), "CNT_UPDATE_DROP");
-    stream_part(2, 16'h000f);
+    mem.clear_errors();
     sketch_enable(0);
     slot_retire(0);
     cycles(3000);
