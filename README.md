@@ -101,9 +101,8 @@ again since.
 - An engine's maintenance command is accepted only when it starts, so the engine holds it while it is queued. SLVERR acknowledgements of an engine's command are not reported, because the engines have no error input. The register block refuses a mask write that would leave an engine's partition empty while its command may run, so the engines' ZERO commands always find a way.
 - While a fill beat is written, every data-stage write in the slice waits a cycle, because there is one write bus per line half.
 - The register block refuses an empty mask for a partition that an engine's command may still need, so the interface's error case of a sketch update that misses in a partition with an empty mask cannot occur. `top_sketch_drop` and `top_irq_events` drop updates with failed fills instead.
-- With the order tracker's read slots kept allocated while a beat waited for `RREADY` (a form of the read-data fix that was not kept), `top_mixed_3` saw the R beats of a read burst leave ahead of an older AtomicLoad with the same ID, and the AtomicLoad's beat inside the burst. Read visits and an AtomicLoad of one ID may thus take read slots out of order when slots are short. The cause has not been analysed, and the design as it stands does not show it in `make test`.
 - The maintenance checker watches the software end line of 34 bits for changes while a command is busy or a write is refused, but not bit 8 of `MAINT_END_HI`, which is kept in a flop of its own.
-- The write-back buffer proof ran past its 240 s limit on this machine while other jobs were running, with the design before and after the change to the buffer's W reads. A copy with the limit raised proved the current design in 590 s.
+- The write-back buffer proof ran past its 240 s limit on this machine while other jobs were running, with the design before and after the change to the buffer's W reads. Copies with the limit raised proved the earlier design in 241 s and the current one in 535 s and 590 s, under different loads, so `make formal` may fail on its time limit until the proof is made faster or its limit is reviewed.
 - The test plan's cover points are produced and, where the test says so, confirmed by named tests (*Fribourg-LLC test plan*, section Cover points). No functional coverage is collected, so `make coverage` does not count them.
 - Coverage figures come from Verilator, which counts a combinational block as covered whenever it evaluates, also on cycles with no op in its stage, and puts no points on continuous assignments.
 - The top-level reference model checks data byte by byte, so it would not see a read that mixes two writes within one line visit. The slice testbench checks this only partly.
