@@ -112,6 +112,10 @@ module frb_order_tracker
   // Beat pipeline and R queue
   logic                                        pend_valid_q;
   logic                                        pend_push;
+  logic                                        pend_hold;
+  logic                                        pend_held_q;
+  logic       [    DATA_W-1:0]                 pend_data_q;
+  logic       [    DATA_W-1:0]                 pend_data;
   logic                                        pend_free;
   logic                                        r_room;
   beat_meta_t                                  pend_meta_q;
@@ -256,10 +260,11 @@ module frb_order_tracker
       (rsp_slot == sel_slot) && (xbar_trk_rsp.half == sel_need_half);
 
   // Load the R register when it is empty or being taken. A beat read from
-  // the RAM waits in the RAM's output register, which holds its data until
-  // the next read, so one R register keeps one beat a cycle going.
+  // the RAM that cannot move on is kept in a register of its own, because the
+  // macros keep read data for one cycle only.
   assign r_room = !r_valid_q || axi_trk_r_ready;
   assign pend_push = pend_valid_q && r_room;
+  assign pend_hold = pend_valid_q && !r_room;
   assign pend_free = !pend_valid_q || pend_push;
   assign issue_slow = sel_valid && (sel_zero || sel_from_ram) && pend_free;
   assign issue_fast = sel_valid && sel_bypass && r_room;
@@ -384,14 +389,27 @@ module frb_order_tracker
       .wmask('1)
   );
 
-  // Carry the beat through the RAM read, and hold it there until it is queued
+  // Carry the beat through the RAM read until it is queued
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pend_valid_q <= 1'b0;
-    end else if (pend_free) begin
-      pend_valid_q <= issue_slow;
+      pend_held_q  <= 1'b0;
+    end else begin
+      if (pend_free) begin
+        pend_valid_q <= issue_slow;
+      end
+      pend_held_q <= pend_hold;
     end
   end
+
+  // Capture the waiting beat in the cycle its read data is valid
+  always_ff @(posedge clk) begin
+    if (pend_hold && !pend_held_q) begin
+      pend_data_q <= ram_rdata;
+    end
+  end
+
+  assign pend_data = pend_held_q ? pend_data_q : ram_rdata;
 
   always_ff @(posedge clk) begin
     if (issue_slow) begin
@@ -405,7 +423,7 @@ module frb_order_tracker
   always_comb begin
     if (pend_valid_q) begin
       r_push_data.id   = pend_meta_q.id;
-      r_push_data.data = pend_meta_q.zero ? '0 : ram_rdata;
+      r_push_data.data = pend_meta_q.zero ? '0 : pend_data;
       r_push_data.resp = pend_meta_q.resp;
       r_push_data.last = pend_meta_q.last;
     end else begin

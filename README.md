@@ -78,10 +78,10 @@ The tools behind each step and their versions are described in
 | Control outputs known on the netlist from an unknown start, in and after reset | every one | 7 of 27 unknown until first written: `BRESP`, `RRESP` and `RLAST` of both subordinate ports and `m_axi_wlast` (`gls_reset_known`, fails) | `make gls` |
 | Top-level tests passing on the netlist | every one | 4 of 5, and `gls_reset_known` fails on the outputs above | `make gls` |
 | Fill bandwidth, streaming misses, 100-cycle memory | about 16 GB/s | 12.3 GB/s (`top_fill_bandwidth`, fails) | `make test` |
-| Flops per slice instance, outside macros | under 12,000 | 8,527 | `make synth` |
-| Flops of the whole block divided by four | under 12,000 | 11,480 | `make synth` |
+| Flops per slice instance, outside macros | under 12,000 | 8,526 | `make synth` |
+| Flops of the whole block divided by four | under 12,000 | 11,608 | `make synth` |
 | Flops of a slice's coalescing buffer and lane ALU | none set (estimate 4,250) | 4,344 | `make synth` |
-| Worst setup slack at 400 MHz, slow corner, synthesis layout estimate | not negative | +87.6 ps | `make synth` |
+| Worst setup slack at 400 MHz, slow corner, synthesis layout estimate | not negative | +43.1 ps | `make synth` |
 | Line coverage of the RTL | at least 90% | 99.8%, 605 of 606 points, none waived | `make coverage` |
 | Branch coverage of the RTL | at least 90% | 99.9%, 849 of 850 points, none waived | `make coverage` |
 | Formal proofs at small sizes | every one proved, none bounded or undecided | 4 of 4 proved, 81 s on one core | `make formal` |
@@ -102,13 +102,14 @@ again since.
 - A probe with macro models whose read data is unknown on a cycle after one without a read (kept outside the repository) fails `top_mix_short` at cycle 1,060, in an RTL run from unknown values and on the netlist alike: the handshake outputs of `s1_axi`, then of `s0_axi` and `m_axi`, become unknown. A probe bound into the tag pipeline of the RTL run found the first use of unknown data in slice 2 at cycle 1,058, in an op whose line address was unknown. Reading the RTL points to the op pool, which reads an op's header from its header RAM as the op enters T0 and offers the RAM output until the tag pipeline takes the op, so an op that waits in T0 is offered with a header that only a held RAM output keeps. The tag pipeline's T1 stage, which holds across a stall and uses the tag and PLRU RAM outputs again when the stall ends, relies on held read data in the same way. With the present models, which hold read data, the same RTL run from unknown values passes.
 - Gate-level simulation runs the synthesized netlist without delays or timing checks. It relies on the simulator taking the macro models' inputs from before the clock edge, although the cell flops change their outputs in the same time step (see `tools/README.rst`). The routed netlist has not been simulated.
 - Formal proofs cover the FIFO, the write-back buffer and the maintenance controller and walkers only; the MSHRs, op pool, order tracker and atomic unit have none.
-- Timing is known only from the synthesis layout estimate. Its worst path (+87.6 ps) runs through the APB read multiplexer from `apb_penable` to `apb_prdata`. Before wide nets are buffered, synthesis reports -339 ps; these paths have not been shortened further.
-- The order tracker leaves a beat read from its slot RAM in the RAM's output register until the R register is free. The register-file models hold read data until the next read, but the macros' Liberty files do not state it.
+- Timing is known only from the synthesis layout estimate. Its worst path (+43.1 ps) runs through the APB read multiplexer, from the stash engine's `STASH_CONS` register to `apb_prdata`. Before wide nets are buffered, synthesis reports -405 ps; these paths have not been shortened further.
 - No write-back entry is reserved for a maintenance op at issue. The slice cancels a CLEAN or CLEAN_INVALIDATE that finds no free entry and blocks the maintenance source, so the retire of a fully dirty bank lowers the digest rate to 0.738 a cycle while it runs (`top_perf_swap`).
 - The sketch rate beside the full stash stream (0.824 row updates a cycle per slice, `top_perf_stash`) clears its target of 0.8 by a small margin.
-- An engine's maintenance command is accepted only when it starts, so the engine holds it while it is queued. SLVERR acknowledgements of an engine's command (a ZERO by range that finds an empty mask) are not reported, because the engines have no error input.
-- A stash ring that ends exactly at 2^40 is zeroed up to its last line only, because the maintenance command's end line has 34 bits. That line is allocated by its first STASH, which costs one tag write.
+- An engine's maintenance command is accepted only when it starts, so the engine holds it while it is queued. SLVERR acknowledgements of an engine's command are not reported, because the engines have no error input. The register block refuses a mask write that would leave an engine's partition empty while its command may run, so the engines' ZERO commands always find a way.
 - While a fill beat is written, every data-stage write in the slice waits a cycle, because there is one write bus per line half.
+- The register block refuses an empty mask for a partition that an engine's command may still need, so the interface's error case of a sketch update that misses in a partition with an empty mask cannot occur. `top_sketch_drop` and `top_irq_events` drop updates with failed fills instead.
+- The maintenance checker watches the software end line of 34 bits for changes while a command is busy or a write is refused, but not bit 8 of `MAINT_END_HI`, which is kept in a flop of its own.
+- The write-back buffer proof ran past its 240 s limit on this machine while other jobs were running, with the design before and after the change to the buffer's W reads. Copies with the limit raised proved the earlier design in 241 s and the current one in 535 s and 590 s, under different loads, so `make formal` may fail on its time limit until the proof is made faster or its limit is reviewed.
 - The test plan's cover points are produced and, where the test says so, confirmed by named tests (*Fribourg-LLC test plan*, section Cover points). No functional coverage is collected, so `make coverage` does not count them.
 - Coverage figures come from Verilator, which counts a combinational block as covered whenever it evaluates, also on cycles with no op in its stage, and puts no points on continuous assignments.
 - The top-level reference model checks data byte by byte, so it would not see a read that mixes two writes within one line visit. The slice testbench checks this only partly.
