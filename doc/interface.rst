@@ -188,6 +188,19 @@ none of another write, atomic, stash record line or maintenance operation on
 that line. A burst that spans several lines is not atomic as a whole, and
 another access can change a line between two visits of one burst.
 
+A read visit returns one state of its line. The operations on a line (write
+visits, atomics, sketch row updates, stash record lines and the handling of the
+line by a maintenance command) take effect one at a time, in a serial order
+that the rules of `Ordering`_ and `Operations that meet`_ allow. The read
+visit takes effect at one point in that order, after its AR handshake and
+before its first R beat is sent, and every byte that it returns, in every one
+of its beats, holds the value that the line held at that point. Two beats of
+one visit therefore never show the line at two different points, and the
+beats of a FIXED read that fall on the same bytes return the same values. The
+two visits of a WRAP burst that returns to a line are two operations, for a
+write as for a read. Bytes outside a beat's lanes and the data of a visit that
+fails carry no value.
+
 Exclusive accesses
 ------------------
 
