@@ -14,6 +14,9 @@
 #define MAX_VISITS 300
 #define REPORT_LIMIT 8
 #define ADDR_MASK ((1ULL << 40) - 1)
+#define MAX_NODES 256
+#define NODE_WORDS (MAX_NODES / 64)
+#define MAX_SEARCH 20000
 
 /* ------------------------------------------------------------------ */
 /* Line map                                                            */
@@ -103,6 +106,7 @@ typedef struct {
   uint64_t seq;
   int uncertain;
   int wild;
+  uint64_t first_visit;
 } record_t;
 
 typedef struct {
@@ -148,6 +152,10 @@ typedef struct {
   uint8_t amo_old[8];
   int counter;
   int counter_entry;
+  int64_t visit_first;
+  uint64_t visit_mask;
+  uint8_t visit_data[LINE_BYTES];
+  int visit_skip;
 } txn_t;
 
 /* One atomic on a counter, for the order-free check at the end */
@@ -204,6 +212,9 @@ static struct {
   uint64_t counter_checks;
   counter_t *counters;
   int num_counters;
+  uint64_t visits_checked;
+  uint64_t visit_groups;
+  int visit_nodes_max;
 } model;
 
 /* ------------------------------------------------------------------ */
@@ -381,6 +392,14 @@ static void beat_lanes(const txn_t *txn, int beat, uint64_t *bus_addr,
   }
   addr &= ADDR_MASK;
   *bus_addr = addr & ~(uint64_t)(BUS_BYTES - 1);
+}
+
+static uint64_t beat_line(const txn_t *txn, int beat) {
+  uint64_t bus_addr;
+  int low;
+  int high;
+  beat_lanes(txn, beat, &bus_addr, &low, &high);
+  return bus_addr >> 6;
 }
 
 /* Split the burst into line visits: runs of beats in one line */
@@ -587,6 +606,274 @@ static int byte_candidates(ref_line_t *line, int offset, int64_t start,
     if (!seen && count < limit) values[count++] = record->data[offset];
   }
   return count;
+}
+
+/* ------------------------------------------------------------------ */
+/* Line versions                                                       */
+/* ------------------------------------------------------------------ */
+
+/* One write visit of a line, as an operation in the line's serial order */
+typedef struct {
+  const record_t *record;
+  uint64_t mask;
+  int optional;
+} node_t;
+
+typedef uint64_t node_set_t[NODE_WORDS];
+
+typedef struct {
+  node_t nodes[MAX_NODES];
+  int count;
+  uint8_t before[MAX_NODES][MAX_NODES];
+  node_set_t forced;
+  int64_t start;
+  int num_groups;
+  uint64_t group_bytes[LINE_BYTES];
+  node_set_t group_cover[LINE_BYTES];
+  int group_choices[LINE_BYTES][MAX_NODES];
+  int group_count[LINE_BYTES];
+  int order[LINE_BYTES];
+  int winner[LINE_BYTES];
+  int steps;
+} version_search_t;
+
+static version_search_t search;
+
+static int set_has(const node_set_t set, int i) { return (int)((set[i / 64] >> (i % 64)) & 1); }
+
+static void set_add(node_set_t set, int i) { set[i / 64] |= 1ULL << (i % 64); }
+
+/* Tell whether operation a must take effect before operation b: b's address
+   handshake came after a's response, or both come from one source in that
+   order and share a byte */
+static int node_before(const node_t *a, const node_t *b) {
+  if (a->record == b->record) return 0;
+  if (a->record->done != T_NEVER && a->record->done < b->record->issue) return 1;
+  return a->record->stream >= 0 && a->record->stream == b->record->stream &&
+         a->record->seq < b->record->seq && (a->mask & b->mask) != 0;
+}
+
+/* Tell whether the winners chosen for the first groups fit one serial order.
+   The visit sees every chosen winner, everything that must come before one,
+   and every operation that completed before its AR handshake. Each other
+   operation seen on a group's bytes must then be ordered before its winner. */
+static int versions_fit(int assigned) {
+  static uint8_t edge[MAX_NODES][MAX_NODES];
+  node_set_t seen;
+  int stack[MAX_NODES];
+  int state[MAX_NODES];
+  int depth = 0;
+  int i;
+  int j;
+  int g;
+  memset(seen, 0, sizeof(seen));
+  for (i = 0; i < search.count; i++) {
+    if (set_has(search.forced, i)) {
+      set_add(seen, i);
+      stack[depth++] = i;
+    }
+  }
+  for (g = 0; g < assigned; g++) {
+    int w = search.winner[search.order[g]];
+    if (!set_has(seen, w)) {
+      set_add(seen, w);
+      stack[depth++] = w;
+    }
+  }
+
+  /* Close the seen set downward, leaving out writes that may never have happened */
+  while (depth > 0) {
+    int n = stack[--depth];
+    for (i = 0; i < search.count; i++) {
+      if (set_has(seen, i) || !search.before[i][n] || search.nodes[i].optional) continue;
+      set_add(seen, i);
+      stack[depth++] = i;
+    }
+  }
+
+  for (i = 0; i < search.count; i++) {
+    for (j = 0; j < search.count; j++) {
+      edge[i][j] = set_has(seen, i) && set_has(seen, j) && search.before[i][j];
+    }
+  }
+  for (g = 0; g < assigned; g++) {
+    int group = search.order[g];
+    int w = search.winner[group];
+    for (i = 0; i < search.count; i++) {
+      if (i == w || !set_has(seen, i) || !set_has(search.group_cover[group], i)) continue;
+      if (search.before[w][i]) return 0;
+      edge[i][w] = 1;
+    }
+  }
+
+  /* Look for a cycle with an iterative depth-first search */
+  memset(state, 0, sizeof(state));
+  for (i = 0; i < search.count; i++) {
+    int next[MAX_NODES];
+    if (state[i] || !set_has(seen, i)) continue;
+    depth = 0;
+    stack[depth] = i;
+    next[depth] = 0;
+    state[i] = 1;
+    depth++;
+    while (depth > 0) {
+      int n = stack[depth - 1];
+      int m = next[depth - 1]++;
+      if (m >= search.count) {
+        state[n] = 2;
+        depth--;
+        continue;
+      }
+      if (!edge[n][m]) continue;
+      if (state[m] == 1) return 0;
+      if (state[m] == 0) {
+        state[m] = 1;
+        stack[depth] = m;
+        next[depth] = 0;
+        depth++;
+      }
+    }
+  }
+  return 1;
+}
+
+/* Try the winners of the groups in order, pruning as soon as a prefix fails */
+static int versions_search(int assigned) {
+  int group;
+  int k;
+  if (++search.steps > MAX_SEARCH) return -1;
+  if (!versions_fit(assigned)) return 0;
+  if (assigned == search.num_groups) return 1;
+  group = search.order[assigned];
+  for (k = 0; k < search.group_count[group]; k++) {
+    int found;
+    search.winner[group] = search.group_choices[group][k];
+    found = versions_search(assigned + 1);
+    if (found != 0) return found;
+  }
+  return 0;
+}
+
+/* Check that the bytes of one read visit show one state of the line: the
+   state after some set of its write visits, closed under the ordering
+   rules, applied in an order those rules allow. Return the errors. */
+static int visit_version_check(const txn_t *txn, uint64_t la) {
+  ref_line_t *line = ref_line(la);
+  int i;
+  int j;
+  int b;
+  int g;
+  int found;
+  search.count = 0;
+  search.start = txn->start;
+  memset(search.forced, 0, sizeof(search.forced));
+
+  /* Gather the write visits that the read may see */
+  for (i = 0; i < line->count; i++) {
+    const record_t *record = &line->records[i];
+    uint64_t parts[2];
+    int num_parts = 1;
+    int p;
+    if (record->issue > txn->visit_first) continue;
+    parts[0] = record->mask;
+    if (record->first_visit && record->first_visit != record->mask) {
+      parts[0] = record->first_visit;
+      parts[1] = record->mask & ~record->first_visit;
+      num_parts = 2;
+    }
+    for (p = 0; p < num_parts; p++) {
+      node_t *node;
+      if (search.count == MAX_NODES) {
+        printf("frb_model: port %d id %02x addr %010" PRIx64
+               ": more than %d writes open on line %09" PRIx64 ", visit not checked\n",
+               txn->port, txn->id, txn->addr, MAX_NODES, la);
+        fflush(stdout);
+        return 1;
+      }
+      node = &search.nodes[search.count];
+      node->record = record;
+      node->mask = parts[p];
+      node->optional = record->uncertain;
+      if (!node->optional && record->done != T_NEVER && record->done < txn->start)
+        set_add(search.forced, search.count);
+      search.count++;
+    }
+  }
+  for (i = 0; i < search.count; i++) {
+    for (j = 0; j < search.count; j++) {
+      search.before[i][j] = node_before(&search.nodes[i], &search.nodes[j]);
+    }
+  }
+  if (search.count > model.visit_nodes_max) model.visit_nodes_max = search.count;
+
+  /* Group the bytes that the same writes cover; a group has one winner */
+  search.num_groups = 0;
+  for (b = 0; b < LINE_BYTES; b++) {
+    node_set_t cover;
+    if (!((txn->visit_mask >> b) & 1)) continue;
+    memset(cover, 0, sizeof(cover));
+    for (i = 0; i < search.count; i++) {
+      if ((search.nodes[i].mask >> b) & 1) set_add(cover, i);
+    }
+    for (g = 0; g < search.num_groups; g++) {
+      if (!memcmp(cover, search.group_cover[g], sizeof(cover))) break;
+    }
+    if (g == search.num_groups) {
+      memcpy(search.group_cover[g], cover, sizeof(cover));
+      search.group_bytes[g] = 0;
+      search.num_groups++;
+    }
+    search.group_bytes[g] |= 1ULL << b;
+  }
+
+  /* A winner must hold the bytes read in all of its group */
+  for (g = 0; g < search.num_groups; g++) {
+    search.group_count[g] = 0;
+    for (i = 0; i < search.count; i++) {
+      const node_t *node = &search.nodes[i];
+      int match = 1;
+      if (!set_has(search.group_cover[g], i)) continue;
+      for (b = 0; b < LINE_BYTES && match && !node->record->wild; b++) {
+        if (((search.group_bytes[g] >> b) & 1) && node->record->data[b] != txn->visit_data[b])
+          match = 0;
+      }
+      if (match) search.group_choices[g][search.group_count[g]++] = i;
+    }
+    search.order[g] = g;
+  }
+  for (g = 1; g < search.num_groups; g++) {
+    int key = search.order[g];
+    for (j = g; j > 0 && search.group_count[search.order[j - 1]] > search.group_count[key]; j--)
+      search.order[j] = search.order[j - 1];
+    search.order[j] = key;
+  }
+
+  search.steps = 0;
+  found = versions_search(0);
+  model.visits_checked++;
+  model.visit_groups += (uint64_t)search.num_groups;
+  if (found == 1) return 0;
+
+  printf("frb_model: port %d id %02x addr %010" PRIx64
+         " len %d size %d burst %d: visit of line %09" PRIx64 " %s\n",
+         txn->port, txn->id, txn->addr, txn->len, txn->size, txn->burst, la,
+         found < 0 ? "not decided within the search limit"
+                   : "mixes bytes of several states of the line");
+  for (g = 0; g < search.num_groups; g++) {
+    printf("frb_model:   bytes %016" PRIx64 " may come from %d of", search.group_bytes[g],
+           search.group_count[g]);
+    for (i = 0; i < search.count; i++) {
+      const record_t *record = search.nodes[i].record;
+      if (!set_has(search.group_cover[g], i)) continue;
+      printf(" [source %d seq %" PRIu64 " issued %" PRId64 " done %" PRId64 "%s]",
+             record->stream, record->seq, record->issue,
+             record->done == T_NEVER ? (int64_t)-1 : record->done,
+             set_has(search.forced, i) ? " seen" : "");
+    }
+    printf("\n");
+  }
+  fflush(stdout);
+  return 1;
 }
 
 /* ------------------------------------------------------------------ */
@@ -995,6 +1282,9 @@ void frb_model_init(int seed) {
   model.bytes_checked = 0;
   model.candidates_seen = 0;
   model.candidates_max = 0;
+  model.visits_checked = 0;
+  model.visit_groups = 0;
+  model.visit_nodes_max = 0;
 }
 
 /* Drop every cached value: memory alone holds the data after a reset */
@@ -1125,6 +1415,9 @@ int frb_model_rd_beat(int handle, int beat, const svBitVecVal *data, int resp,
   int lane;
   int errors = 0;
   int fail_class;
+  int visit_end;
+  int twice = 0;
+  uint64_t la;
   ref_line_t *line;
   if (!txn) return 1;
   model.now = t;
@@ -1138,7 +1431,15 @@ int frb_model_rd_beat(int handle, int beat, const svBitVecVal *data, int resp,
     return 1;
   }
   beat_lanes(txn, beat, &bus_addr, &low, &high);
-  fail_class = visit_fail_class(txn, bus_addr >> 6, 0);
+  la = bus_addr >> 6;
+  if (beat == 0 || beat_line(txn, beat - 1) != la) {
+    txn->visit_first = t;
+    txn->visit_mask = 0;
+    txn->visit_skip = 0;
+  }
+  visit_end = beat == txn->len || beat_line(txn, beat + 1) != la;
+  fail_class = visit_fail_class(txn, la, 0);
+  if (resp != FRB_RESP_OKAY) txn->visit_skip = 1;
   if (resp == FRB_RESP_SLVERR) {
     if (fail_class == 0) {
       printf("frb_model: port %d id %02x addr %010" PRIx64
@@ -1162,7 +1463,7 @@ int frb_model_rd_beat(int handle, int beat, const svBitVecVal *data, int resp,
            txn->port, txn->id, txn->addr, beat);
     errors++;
   }
-  line = ref_line(bus_addr >> 6);
+  line = ref_line(la);
   for (lane = low; lane <= high; lane++) {
     int offset = (int)((bus_addr % LINE_BYTES) + lane);
     uint8_t got = (uint8_t)(data[lane / 4] >> (8 * (lane % 4)));
@@ -1170,6 +1471,17 @@ int frb_model_rd_beat(int handle, int beat, const svBitVecVal *data, int resp,
     int count = byte_candidates(line, offset, txn->start, t, values, 256);
     int j;
     int match = 0;
+
+    /* Keep the byte for the visit's version check */
+    if (((txn->visit_mask >> offset) & 1) && txn->visit_data[offset] != got && !twice) {
+      printf("frb_model: port %d id %02x addr %010" PRIx64
+             " beat %d: byte %010" PRIx64 " read %02x and %02x in one visit\n",
+             txn->port, txn->id, txn->addr, beat, (bus_addr + (uint64_t)lane),
+             txn->visit_data[offset], got);
+      twice = 1;
+    }
+    txn->visit_mask |= 1ULL << offset;
+    txn->visit_data[offset] = got;
     if (count < 0) {
       model.bytes_free++;
       continue;
@@ -1191,8 +1503,18 @@ int frb_model_rd_beat(int handle, int beat, const svBitVecVal *data, int resp,
         printf(count > 16 ? " and %d more\n" : "\n", count - 16);
       }
       errors++;
+      txn->visit_skip = 1;
     }
   }
+
+  if (twice) {
+    errors++;
+    txn->visit_skip = 1;
+  }
+
+  /* Memory images read by the maintenance check are not read visits */
+  if (visit_end && !txn->visit_skip && txn->port <= 1)
+    errors += visit_version_check(txn, la);
   fflush(stdout);
   return errors;
 }
@@ -1413,7 +1735,10 @@ void frb_model_wr_issue(int handle, long long t) {
       record->stream = txn->port;
       record->seq = txn->seq;
     } else {
+      /* A burst that returns to a line visits it twice, and a read may see
+         one visit without the other */
       record = &line->records[index];
+      if (!record->first_visit) record->first_visit = record->mask;
     }
     record->mask |= txn->visits[v].mask;
   }
@@ -1651,6 +1976,11 @@ void frb_model_report(void) {
          model.bytes_checked,
          model.bytes_checked ? (double)model.candidates_seen / (double)model.bytes_checked : 0.0,
          model.candidates_max);
+  printf("frb_model: %" PRIu64 " read visits checked against one state of their line, "
+         "%.2f byte groups a visit, %d write visits on a line at most\n",
+         model.visits_checked,
+         model.visits_checked ? (double)model.visit_groups / (double)model.visits_checked : 0.0,
+         model.visit_nodes_max);
   if (model.bytes_free || model.amo_old_checks || model.amo_unpredicted ||
       model.counter_checks) {
     printf("frb_model: %" PRIu64 " read bytes free to hold any value, %" PRIu64

@@ -1,0 +1,1 @@
+dv/unit/model/tb_model.sv
