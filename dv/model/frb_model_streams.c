@@ -686,7 +686,7 @@ int frb_maint_reg_write(int addr, int value, int strb, long long t) {
       maint.end_lo = strobe_merge(maint.end_lo, (uint32_t)value, strb) & ~0x3fu;
       return 0;
     case MAINT_REG_END_HI:
-      maint.end_hi = strobe_merge(maint.end_hi, (uint32_t)value, strb) & 0xffu;
+      maint.end_hi = strobe_merge(maint.end_hi, (uint32_t)value, strb) & 0x1ffu;
       return 0;
     default:
       return 1;
@@ -710,9 +710,11 @@ long long frb_maint_first_line(void) {
   return (long long)((((uint64_t)maint.start_hi << 32) | maint.start_lo) >> 6);
 }
 
+/* END_HI bit 8 sets the end to 2^40, whatever the other end bits hold */
 long long frb_maint_range_lines(void) {
   uint64_t first = (((uint64_t)maint.start_hi << 32) | maint.start_lo) >> 6;
-  uint64_t end = (((uint64_t)maint.end_hi << 32) | maint.end_lo) >> 6;
+  uint64_t end = (((uint64_t)(maint.end_hi & 0xffu) << 32) | maint.end_lo) >> 6;
+  if (maint.end_hi & 0x100u) end = ADDR_LIMIT >> 6;
   return end > first ? (long long)(end - first) : 0;
 }
 

@@ -55,7 +55,7 @@
       maint_reg(REG_MAINT_START_LO, start_addr[31:0], "MAINT_START_LO");
       maint_reg(REG_MAINT_START_HI, 32'(start_addr[39:32]), "MAINT_START_HI");
       maint_reg(REG_MAINT_END_LO, end_addr[31:0], "MAINT_END_LO");
-      maint_reg(REG_MAINT_END_HI, 32'(end_addr[39:32]), "MAINT_END_HI");
+      maint_reg(REG_MAINT_END_HI, 32'(end_addr[40:32]), "MAINT_END_HI");
     end
     maint_reg(REG_MAINT_CMD, 32'h8000_0000 | 32'(part << 8) | 32'(range << 4) | 32'(op),
               "MAINT_CMD with START");
