@@ -1059,6 +1059,118 @@ class frb_tb_env;
     end
   endtask
 
+  // ------------------------------------------------------------------
+  // Line versions
+  // ------------------------------------------------------------------
+
+  int pattern_next;
+  int pattern_lines[longint][$];
+
+  // Write the line with one pattern id in every byte, in one of four whole-line shapes
+  function frb_tb_txn pattern_write(longint la, int part, int id);
+    frb_tb_txn txn;
+    int shape;
+    shape = $urandom_range(3);
+    case (shape)
+      0: txn = burst(1, la * LINE_BYTES, 1, 5, BURST_INCR, part);
+      1: txn = burst(1, la * LINE_BYTES, 3, 4, BURST_INCR, part);
+      2: txn = burst(1, la * LINE_BYTES + 32, 1, 5, BURST_WRAP, part);
+      default: txn = burst(1, la * LINE_BYTES, 7, 3, BURST_INCR, part);
+    endcase
+    txn.id = AXI_ID_W'(id);
+    txn.fill_write(1);
+    foreach (txn.wdata[beat]) txn.wdata[beat] = {(DATA_W / 8) {8'(pattern_next)}};
+    pattern_lines[la].push_back(pattern_next);
+    pattern_next++;
+    return txn;
+  endfunction
+
+  // Read the line in one visit, mostly as a whole line
+  function frb_tb_txn pattern_read(longint la, int part, int id);
+    int draw;
+    draw = $urandom_range(99);
+    if (draw < 55) return burst(0, la * LINE_BYTES, 1, 5, BURST_INCR, part, id);
+    if (draw < 70) return burst(0, la * LINE_BYTES + 32, 1, 5, BURST_WRAP, part, id);
+    if (draw < 80) return burst(0, la * LINE_BYTES, 3, 4, BURST_INCR, part, id);
+    if (draw < 90) return burst(0, la * LINE_BYTES + 8 * $urandom_range(7), 7, 3, BURST_FIXED,
+                                part, id);
+    return burst(0, la * LINE_BYTES + $urandom_range(56), 7 - $urandom_range(4), 0, BURST_INCR,
+                 part, id);
+  endfunction
+
+  // A whole-line read must hold one pattern that was written to its line
+  function void pattern_check(frb_tb_txn txn);
+    longint la;
+    logic [7:0] id;
+    int ids[$];
+    bit known;
+    la = longint'(txn.addr) / LINE_BYTES;
+    if (txn.len != 1 || txn.size != 5 || txn.burst != BURST_INCR || txn.any_slverr()) return;
+    id = txn.rdata[0][7:0];
+    expect_true(txn.rdata[0] == {(DATA_W / 8) {id}} && txn.rdata[1] == {(DATA_W / 8) {id}},
+                $sformatf("line %09h read as %064h %064h, not one pattern", la, txn.rdata[1],
+                          txn.rdata[0]));
+    known = 0;
+    ids = pattern_lines[la];
+    foreach (ids[i]) if (8'(ids[i]) == id) known = 1;
+    expect_true(known, $sformatf("line %09h holds pattern %02h, never written there", la, id));
+  endfunction
+
+  // One port writes whole-line patterns to a few lines while the other reads them
+  task test_line_versions();
+    longint lines[$];
+    frb_tb_txn reads[$];
+    frb_tb_txn txn;
+    int writes;
+    int slice;
+    int set;
+    writes = knob("writes", 240);
+    pattern_next = 1;
+
+    // Three lines share a set of a two-way partition, so lines leave and return
+    set_part(1, 16'h0003);
+    slice = $urandom_range(NUM_SLICES - 1);
+    set = $urandom_range(SETS_FULL - 1);
+    for (int i = 0; i < 3; i++) lines.push_back(fresh_la(slice, set));
+    for (int i = 0; i < 3; i++) lines.push_back(random_la());
+    mem.lat_min = $urandom_range(20, 1);
+    mem.lat_max = mem.lat_min + $urandom_range(120);
+    mem.arready_pct = $urandom_range(100, 50);
+    mem.awready_pct = $urandom_range(100, 50);
+    mem.wready_pct = $urandom_range(100, 50);
+    mem.rgap_pct = $urandom_range(30);
+    mem.interleave_pct = 30;
+    port[0].bready_pct = $urandom_range(95, 30);
+    port[0].w_gap_pct = $urandom_range(40);
+    port[0].aw_gap_pct = $urandom_range(40);
+    port[1].rready_pct = $urandom_range(95, 30);
+    port[1].ar_gap_pct = $urandom_range(40);
+    $display("[%0d] memory latency %0d to %0d, BREADY %0d%%, RREADY %0d%%", now(), mem.lat_min,
+             mem.lat_max, port[0].bready_pct, port[1].rready_pct);
+
+    // Give every line a pattern before the reads start
+    foreach (lines[i]) do_txn(0, pattern_write(lines[i], 1, i));
+
+    fork
+      for (int i = 0; i < writes && pattern_next < 256; i++) begin
+        port[0].send(pattern_write(lines[$urandom_range(lines.size() - 1)], 1,
+                                   $urandom_range(15)));
+        cycles($urandom_range(12));
+      end
+      for (int i = 0; i < 2 * writes; i++) begin
+        txn = pattern_read(lines[$urandom_range(lines.size() - 1)], 1, $urandom_range(15));
+        reads.push_back(txn);
+        port[1].send(txn);
+        cycles($urandom_range(8));
+      end
+    join
+    wait_idle();
+    $display("[%0d] %0d pattern writes and %0d reads done, %0d memory reads, %0d memory writes",
+             now(), pattern_next - 1, reads.size(), mem.reads, mem.writes);
+    foreach (reads[i]) pattern_check(reads[i]);
+    final_check(1);
+  endtask
+
   `include "frb_tb_stream_tests.svh"
   `include "frb_tb_atomic_tests.svh"
   `include "frb_tb_maint_tests.svh"
@@ -1111,6 +1223,7 @@ class frb_tb_env;
       "top_amo_displace_maint": test_amo_displace(1);
       "top_amo_victim": test_amo_victim(0);
       "top_amo_victim_maint": test_amo_victim(1);
+      "top_line_versions": test_line_versions();
       default: begin
         run_stream_test(name, stream_test_found);
         if (!stream_test_found) run_maint_test(name, maint_test_found);
