@@ -1174,6 +1174,7 @@ class frb_tb_env;
   `include "frb_tb_stream_tests.svh"
   `include "frb_tb_atomic_tests.svh"
   `include "frb_tb_maint_tests.svh"
+  `include "frb_tb_limit_tests.svh"
 
   // ------------------------------------------------------------------
   // Run one test by name
@@ -1227,7 +1228,8 @@ class frb_tb_env;
       default: begin
         run_stream_test(name, stream_test_found);
         if (!stream_test_found) run_maint_test(name, maint_test_found);
-        if (!stream_test_found && !maint_test_found) begin
+        if (!stream_test_found && !maint_test_found) run_limit_test(name, limit_test_found);
+        if (!stream_test_found && !maint_test_found && !limit_test_found) begin
           expect_true(0, $sformatf("no test named %s", name));
         end
       end
