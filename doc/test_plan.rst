@@ -29,6 +29,27 @@ also classes every line visit as one that must fail, may fail or cannot fail,
 and checks RRESP and BRESP against that class. At the end of each test every line that the model
 has seen is read back through AXI and checked.
 
+A byte check alone would pass a read visit that mixes two versions of its
+line, so the model also checks every read visit as a whole, as *Fribourg-LLC
+interface*, section Line visits, requires. When the last beat of a visit
+arrives, the model looks for one state of the line that gives every byte the
+visit returned, in all of its beats. A state is a set of the line's write
+visits applied in an order that the ordering rules allow. The set holds every
+write that completed before the read's AR handshake and, with each of its
+writes, every write that must come before it, and it holds no write whose AW
+handshake came after the visit's first beat. Bytes that the same writes cover
+must come from one write, so the search runs over a few byte groups, not over
+bytes. A visit that no state explains fails, and the model prints the writes
+that could have supplied each group. A write whose SLVERR leaves it open
+whether it happened may be in the state or not, an atomic whose result the
+model cannot predict matches any value, and a burst that returns to a line
+counts as two writes there. Beats of a FIXED read that fall on the same bytes
+must agree. The memory images that the maintenance checks compare are not read
+visits and are checked byte by byte only. The unit test ``model_versions``
+(``dv/unit/model``) feeds the model planted mixes that pass the byte check and
+shows that the visit check rejects each of them, and that it accepts the
+states the rules allow.
+
 For AXI atomics the model applies the lane arithmetic of *Fribourg-LLC
 interface*, section Atomic and sketch arithmetic, and checks AtomicLoad old
 values. The stream model (``dv/model/frb_model_streams.c``) follows the sketch
@@ -413,6 +434,29 @@ passed. The two failures are the known failure below, in each simulator.
      - The 256-bit memory read channel caps fills at 12.8 GB/s, below the
        16 GB/s that the MSHRs are required to cover. The test measured
        12.30 GB/s in the simulator and 12.32 GB/s in Verilator.
+   * - ``top_part_mask_engines``
+     - The block takes a ``PART_MASKp`` write that empties the partition of
+       a sketch slot that is not IDLE, or of the ring while the zeroing of an
+       enable runs after a disable
+   * - ``top_sketch_bank_top``
+     - ``SLOT_CMD`` ARM is refused for a bank that ends exactly at 2^40
+   * - ``top_stash_ring_top``
+     - The zeroing of a ring that ends exactly at 2^40 leaves out the last
+       line below 2^40, which is then read from memory
+   * - ``top_maint_range_top``, ``top_maint_busy``
+     - ``MAINT_END_HI`` holds only address bits 39:32, so a maintenance range
+       cannot end at 2^40, and the register reads back 0xFF after a write of
+       all ones
+
+The last five rows follow the change of *Fribourg-LLC interface* that
+specified these cases, and the design does not implement it yet. They come
+from a sample run made after the full run above, in the simulator and in
+Verilator: ``model_versions``, ``top_smoke``, ``top_random_1``,
+``top_random_evict_1``, ``top_hammer_1``, ``top_wrap_revisit``,
+``top_amo_random_1``, ``top_mixed_1``, every ``top_stash`` and ``top_maint``
+test, and the tests added with that change. Every other test of the sample
+passed. Rows that say "passes in the sample run" were added after the full
+run and were run only in that sample.
 
 AXI ports and ordering
 ======================
@@ -459,6 +503,15 @@ AXI ports and ordering
      - Burst type 3, WRAP of three beats, unaligned WRAP and size 6 answer
        SLVERR on every beat or on B and change nothing
      - passes
+   * - Whole-line writes on one port read on the other, with random
+       latency and backpressure, over six lines of which three share a set of
+       a two-way partition
+     - ``top_line_versions_1``, ``top_line_versions_2``
+     - Every byte of a write holds its pattern id. Each whole-line read must
+       hold one id that was written to its line, and every read visit (whole
+       line, WRAP, 16-byte, FIXED and narrow beats) must show one state of
+       the line in the model
+     - passes in the sample run, not yet in a full run
    * - Exclusive accesses
      - ``top_exclusive``
      - Performed as normal accesses and answered OKAY, never EXOKAY
@@ -643,6 +696,18 @@ Partitions
        fails only its missing visits, ``CNT_MISS`` counts the failed and
        cold visits
      - passes
+   * - A mask write that would empty an engine's partition
+     - ``top_part_mask_engines``
+     - ``PART_MASKp`` of zero is refused with PSLVERR for a sketch slot's
+       partition in CLEARING, READY, ACTIVE and RETIRING and taken in IDLE,
+       and for the ring's partition while ``ENABLE`` is set and, after a
+       disable, while the zeroing runs, and taken once it has finished. A
+       non-empty mask and another slot's partition are free. The slot state
+       or ``STATUS.MAINT_BUSY`` is read on both sides of each write, and a
+       write that a state change brackets is not judged. The cleared bank and
+       the ring read zero through AXI, the ring with no memory read, and the
+       bank's counters match the model after its retire.
+     - fails, see Status
 
 Errors
 ======
@@ -1071,6 +1136,11 @@ slot reads IDLE.
    * - ``top_sketch_zero``
      - Two sparse epochs on one bank range with every bank line evicted in
        mid-epoch; untouched counters read zero in memory (row 3)
+   * - ``top_sketch_bank_top``
+     - A count-min bank of 16-bit counters and a count-sketch bank of 32-bit
+       counters that each end exactly at 2^40: an ARM one 256-byte group
+       higher is refused, the ARM at 2^40 is taken, and 600 digests later the
+       retired counters in memory match the model
    * - ``top_sketch_drop``
      - Updates to a bank whose partition mask was emptied: 40 drops in
        ``CNT_UPDATE_DROP`` and ``IRQ_STATUS.UPDATE_DROP``; the counters are not
@@ -1144,6 +1214,11 @@ read of a ring line.
    * - ``top_stash_reset``
      - Reset in mid-stream, a beat offered from reset taken within 16 cycles
        of ``INIT_DONE`` and dropped, then a ring enabled during the walk
+   * - ``top_stash_ring_top``
+     - A ring of 64 records that ends exactly at 2^40, after an enable one
+       record higher is refused: every ring line, the last line below 2^40
+       included, reads zero with no memory read, and 80 records over more
+       than one lap read back as the model predicts
 
 The ``PART_MASK`` and ``STASH_CTRL`` refusals of row D are checked at the top
 level by ``top_regs_map``, and the STASH parked behind a failing fill by
@@ -1212,6 +1287,15 @@ completion.
        order (row 2)
      - Memory ends with version 2. All 12 rounds had two write-backs of one
        line in the last run.
+   * - ``top_maint_range_top``
+     - ``MAINT_END_HI`` written with all ones and with bit 8 and other bits
+       set, then ZERO and CLEAN by ranges that end at 2^40 over the top 32
+       lines, resident dirty and missing
+     - ``MAINT_END_HI`` reads back nine bits as written. ZERO reads no
+       memory and every line of the range, the last line below 2^40
+       included, reads zero. With bit 8 set the end is 2^40 whatever
+       ``MAINT_END_LO`` holds. After the CLEAN memory holds the latest data
+       of every line, and the last line has been written back.
    * - ``top_maint_mask_narrow``
      - A partition's mask narrowed while it holds lines in the removed ways
      - The lines keep hitting, allocations use the new ways only, and
@@ -1356,3 +1440,13 @@ one way, as stated, and a different reading would need the tests changed.
 * Empty-range maintenance "completes at once": the tests allow 32 cycles.
 * ``MAINT_CMD`` written without START: the tests expect the fields to be kept
   and read back.
+* A ring disabled while its zeroing runs: ``top_part_mask_engines`` expects
+  the zeroing to run to its end and leave every ring line zero and resident,
+  and expects ``PART_MASK`` writes that empty the ring's partition to be
+  refused until then. With no other maintenance queued, the test takes
+  ``STATUS.MAINT_BUSY`` as the sign that the zeroing has finished.
+* A FIXED read whose beats fall in one line is one line visit by the
+  definition of *Fribourg-LLC interface*, section Line visits, so the model
+  requires its beats to return the same values for the same bytes.
+* The order of a write burst's two visits of one line: the model lets a read
+  see either visit without the other.
