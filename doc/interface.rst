@@ -198,8 +198,8 @@ of its beats, holds the value that the line held at that point. Two beats of
 one visit therefore never show the line at two different points, and the
 beats of a FIXED read that fall on the same bytes return the same values. The
 two visits of a WRAP burst that returns to a line are two operations, for a
-write as for a read. Bytes outside a beat's lanes and the data of a visit that
-fails carry no value.
+write as for a read. Bytes outside a beat's lanes and the data of a failed
+visit remain unspecified.
 
 Exclusive accesses
 ------------------
