@@ -48,7 +48,11 @@ must agree. The memory images that the maintenance checks compare are not read
 visits and are checked byte by byte only. The unit test ``model_versions``
 (``dv/unit/model``) feeds the model planted mixes that pass the byte check and
 shows that the visit check rejects each of them, and that it accepts the
-states the rules allow.
+states the rules allow. The check was also run against a deliberate test bug
+on a copy of the testbench, an agent that hands back the high half of the
+previous whole-line read of the same line. ``top_line_versions_1`` then
+failed, and of the 21 planted beats 15 passed the byte check and were caught
+by the visit check, while the byte check caught the other six.
 
 For AXI atomics the model applies the lane arithmetic of *Fribourg-LLC
 interface*, section Atomic and sketch arithmetic, and checks AtomicLoad old
