@@ -326,7 +326,7 @@
     maint_reg(REG_MAINT_START_LO, 32'((first + 24) * LINE_BYTES), "MAINT_START_LO");
     maint_reg(REG_MAINT_START_HI, 32'(((first + 24) * LINE_BYTES) >> 32), "MAINT_START_HI");
     maint_reg(REG_MAINT_END_LO, 32'h0000_0040, "MAINT_END_LO");
-    maint_reg(REG_MAINT_END_HI, 32'h0000_0100, "MAINT_END_HI with bit 8 alone");
+    maint_reg(REG_MAINT_END_HI, 32'h0000_01ab, "MAINT_END_HI with bit 8 and others set");
     maint_reg(REG_MAINT_CMD, 32'h8000_0000 | 32'(2 << 8) | 32'(1 << 4) | 32'(MAINT_ZERO),
               "MAINT_CMD ZERO with START");
     expect_true(frb_maint_range_lines() == 8, $sformatf(
