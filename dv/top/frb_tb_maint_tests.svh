@@ -1507,6 +1507,11 @@
     region.parts = '{2};
     region.long_pct = 0;
     region.exclusive_pct = 0;
+
+    // Keep the atomics' IDs 0x80 to 0x8F to themselves, because AXI leaves the
+    // response order of a shared atomic ID open
+    traffic.id_max = 127;
+    region.id_max = 127;
     for (int i = 0; i < 4; i++) begin
       mixed_atomic_lines[0].push_back(random_la());
       mixed_atomic_lines[1].push_back(random_la());
