@@ -48,6 +48,9 @@ module frb_sketch_slots
     output logic [ROW_ADDR_W-1:0] slot_hash_load_row,
     output logic [    LOAD_W-1:0] slot_hash_load_data,
 
+    // Partitions of the slots that are not IDLE
+    output logic [NUM_PARTS-1:0] skt_regs_part_busy,
+
     // Events
     output logic skt_regs_slot_idle,
     output logic skt_regs_slot_ready
@@ -251,8 +254,8 @@ module frb_sketch_slots
   assign arm_mode = regs_skt_part_mode[cfg_q[cmd_slot].part];
   assign bank_end = {1'b0, cfg_q[cmd_slot].base}
       + ((BASE_W + 1)'(1) << (cfg_q[cmd_slot].k + 4'(arm_mode.lane_w) - 4'(K_MIN)));
-  // Refuse a bank that reaches 2^40, because its end line does not fit a range end
-  assign bank_fits = !bank_end[BASE_W];
+  // Take a bank that ends at or below 2^40
+  assign bank_fits = !bank_end[BASE_W] || (bank_end[BASE_W-1:0] == '0);
   assign arm_ok = (state_q[cmd_slot] == ST_IDLE)
       && (regs_skt_way_mask[cfg_q[cmd_slot].part] != '0) && bank_fits
       && !(cfg_q[cmd_slot].count_sketch && (arm_mode.add_mode == ADD_USAT));
@@ -474,11 +477,11 @@ module frb_sketch_slots
     end
 
     // Name the bank's line range for the controller
-    logic [LA_W-1:0] start_la;
-    logic [LA_W-1:0] lines;
+    logic [    LA_W-1:0] start_la;
+    logic [END_LA_W-1:0] lines;
 
     assign start_la = {cfg_q[slot].base, 2'b00};
-    assign lines = LA_W'(1) << (cfg_q[slot].k + 4'(cfg_q[slot].mode.lane_w) - 4'd4);
+    assign lines = END_LA_W'(1) << (cfg_q[slot].k + 4'(cfg_q[slot].mode.lane_w) - 4'd4);
 
     always_comb begin
       skt_mnt_cmd_valid[slot] = (phase_q[slot] == PH_CMD);
@@ -486,7 +489,7 @@ module frb_sketch_slots
       skt_mnt_cmd[slot].by_range = 1'b1;
       skt_mnt_cmd[slot].part = cfg_q[slot].part;
       skt_mnt_cmd[slot].start_la = start_la;
-      skt_mnt_cmd[slot].end_la = start_la + lines;
+      skt_mnt_cmd[slot].end_la = {1'b0, start_la} + lines;
     end
   end
 
@@ -505,8 +508,18 @@ module frb_sketch_slots
     end
   end
 
-  assign skt_regs_slot_idle     = slot_idle_q;
-  assign skt_regs_slot_ready    = slot_ready_q;
+  assign skt_regs_slot_idle  = slot_idle_q;
+  assign skt_regs_slot_ready = slot_ready_q;
+
+  // Report the partitions that the slots' ZERO and CLEAN commands need
+  always_comb begin
+    skt_regs_part_busy = '0;
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      if (state_q[s] != ST_IDLE) begin
+        skt_regs_part_busy[cfg_q[s].part] = 1'b1;
+      end
+    end
+  end
 
   // Report the engine state to the pipeline
   assign slot_pipe_enable       = enable_q;
