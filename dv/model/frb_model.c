@@ -806,7 +806,7 @@ static int visit_version_check(const txn_t *txn, uint64_t la) {
   }
   if (search.count > model.visit_nodes_max) model.visit_nodes_max = search.count;
 
-  /* Group the bytes that the same writes cover; a group has one winner */
+  /* Group the bytes that the same writes cover, each group with one winner */
   search.num_groups = 0;
   for (b = 0; b < LINE_BYTES; b++) {
     node_set_t cover;
