@@ -1264,15 +1264,18 @@
     cycles(200);
     maint_start(MAINT_CLEAN_INVALIDATE, 0, 2);
     maint_wait();
-    stream_part(2, 16'h0000);
+
+    // Fail the fills of the removed bank, because its partition's mask cannot be emptied
+    for (int line = 0; line < 16; line++) mem.set_rd_err(base / LINE_BYTES + line, 1);
     frb_sketch_hold_updates(1);
     list = '{digest(9, 5, 5)};
     send_digests(list);
-    cycles(200);
+    cycles(600);
+    mem.clear_errors();
+    apb.write_ok(REG_IRQ_STATUS, 32'h1 << IRQ_FILL_ERR);
     irq_bit_check(IRQ_UPDATE_DROP, "UPDATE_DROP");
     frb_sketch_hold_updates(0);
     expect_reg(UPDATE_DROP_ADDR, 32'(frb_sketch_update_drops()), "CNT_UPDATE_DROP");
-    stream_part(2, 16'h000f);
     sketch_enable(0);
     slot_retire(0);
     cycles(3000);

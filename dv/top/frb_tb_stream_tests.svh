@@ -775,6 +775,9 @@
     longint base;
     longint la;
     longint drops;
+    int counters;
+    int saturated;
+    int mismatches;
     bit idle;
     base = bank_base(1, 5);
     stream_part(5, 16'h0001, LANE_32, ADD_WRAP);
@@ -795,26 +798,34 @@
     wait_idle();
     wait_memory_idle();
 
-    // Every update of these digests misses with an empty mask
-    stream_part(5, 16'h0000, LANE_32, ADD_WRAP);
+    // Every update of these digests misses and its fill fails. The mask of an
+    // armed slot's partition cannot be emptied, so a failed fill is the way left.
+    for (int line = 0; line < frb_sketch_bank_bytes(0) / LINE_BYTES; line++) begin
+      mem.set_rd_err(base / LINE_BYTES + line, 1);
+    end
     frb_sketch_hold_updates(1);
     list.delete();
     epoch_digests(300, 10, list);
     send_digests(list);
     frb_sketch_hold_updates(0);
-    cycles(200);
+    cycles(600);
+    mem.clear_errors();
     drops = frb_sketch_update_drops();
     expect_true(drops == 40, $sformatf("model counts %0d update drops", drops));
     expect_reg(UPDATE_DROP_ADDR, 32'(drops), "CNT_UPDATE_DROP");
     expect_irq_bit(UPDATE_DROP_BIT, "UPDATE_DROP");
+    expect_irq_bit(IRQ_FILL_ERR, "FILL_ERR");
 
-    // The counters are not compared: the spec leaves them open once the mask was emptied
-    stream_part(5, 16'h0001, LANE_32, ADD_WRAP);
+    // Dropped updates reach no counter, so memory holds the sums of the first digests
     sketch_enable(0);
     slot_retire(0);
     wait_irq(SLOT_IDLE_BIT, 60000, "IRQ_STATUS.SLOT_IDLE", idle);
     void'(frb_sketch_slot_idle(0));
     expect_reg(SLOT_STATUS_ADDR, 32'h100, "SLOT_STATUS after the retire");
+    mismatches = frb_sketch_check_bank(0, counters, saturated);
+    expect_true(mismatches == 0 && counters > 0, $sformatf(
+                "slot 0: %0d of %0d counters differ from the model", mismatches, counters));
+    $display("[%0d] slot 0 bank: %0d counters checked after the drops", now(), counters);
     digest_drop_check();
     final_check(0);
   endtask
