@@ -430,10 +430,16 @@ proof of the MSHR unit alone would only restate its assumption.
 Status
 ======
 
-The status column of the tables below gives the result of the last full
-``make test`` run of this build. All 376 runs of the 188 listed tests were
-made, 80 top-level, 43 slice and 65 unit tests in each simulator, and 374
-passed. The two failures are the known failure below, in each simulator.
+The status column of the tables below gives the result of the last full run
+of every test list that ``make test`` runs, in the simulator and in Verilator.
+All 390 runs of the 195 listed tests were made, 86 top-level, 43 slice and 66
+unit tests in each simulator, and 384 passed. Two failures are the known
+failure below, in each simulator. ``top_sketch_drop`` and ``top_irq_events``
+failed in each simulator because they emptied the mask of an armed slot's
+partition to drop sketch updates, which the block now refuses as
+*Fribourg-LLC interface*, section PART_MASKp, requires. Both now drop the
+updates through failed fills instead, and passed in each simulator in a run of
+their own after that change.
 
 .. list-table::
    :header-rows: 1
@@ -445,29 +451,6 @@ passed. The two failures are the known failure below, in each simulator.
      - The 256-bit memory read channel caps fills at 12.8 GB/s, below the
        16 GB/s that the MSHRs are required to cover. The test measured
        12.30 GB/s in the simulator and 12.32 GB/s in Verilator.
-   * - ``top_part_mask_engines``
-     - The block takes a ``PART_MASKp`` write that empties the partition of
-       a sketch slot that is not IDLE, or of the ring while the zeroing of an
-       enable runs after a disable
-   * - ``top_sketch_bank_top``
-     - ``SLOT_CMD`` ARM is refused for a bank that ends exactly at 2^40
-   * - ``top_stash_ring_top``
-     - The zeroing of a ring that ends exactly at 2^40 leaves out the last
-       line below 2^40, which is then read from memory
-   * - ``top_maint_range_top``, ``top_maint_busy``
-     - ``MAINT_END_HI`` holds only address bits 39:32, so a maintenance range
-       cannot end at 2^40, and the register reads back 0xFF after a write of
-       all ones
-
-The last five rows follow the change of *Fribourg-LLC interface* that
-specified these cases, and the design does not implement it yet. They come
-from a sample run made after the full run above, in the simulator and in
-Verilator: ``model_versions``, ``top_smoke``, ``top_random_1``,
-``top_random_evict_1``, ``top_hammer_1``, ``top_wrap_revisit``,
-``top_amo_random_1``, ``top_mixed_1``, every ``top_stash`` and ``top_maint``
-test, and the tests added with that change. Every other test of the sample
-passed. Rows that say "passes in the sample run" were added after the full
-run and were run only in that sample.
 
 AXI ports and ordering
 ======================
@@ -522,7 +505,7 @@ AXI ports and ordering
        hold one id that was written to its line, and every read visit (whole
        line, WRAP, 16-byte, FIXED and narrow beats) must show one state of
        the line in the model
-     - passes in the sample run, not yet in a full run
+     - passes
    * - Exclusive accesses
      - ``top_exclusive``
      - Performed as normal accesses and answered OKAY, never EXOKAY
@@ -718,7 +701,7 @@ Partitions
        write that a state change brackets is not judged. The cleared bank and
        the ring read zero through AXI, the ring with no memory read, and the
        bank's counters match the model after its retire.
-     - fails, see Status
+     - passes
 
 Errors
 ======
@@ -1153,9 +1136,11 @@ slot reads IDLE.
        higher is refused, the ARM at 2^40 is taken, and 600 digests later the
        retired counters in memory match the model
    * - ``top_sketch_drop``
-     - Updates to a bank whose partition mask was emptied: 40 drops in
-       ``CNT_UPDATE_DROP`` and ``IRQ_STATUS.UPDATE_DROP``; the counters are not
-       compared
+     - Updates to a bank whose lines were evicted, with every fill of those
+       lines failing: 40 drops in ``CNT_UPDATE_DROP``, with
+       ``IRQ_STATUS.UPDATE_DROP`` and ``FILL_ERR`` set. After the retire every
+       counter in memory matches the model, which applies none of the dropped
+       updates.
    * - ``top_streams``
      - Both stream ports offered data for 2,000 cycles with both engines off:
        each digest and record taken is counted as dropped (2,000 digests and
