@@ -1245,7 +1245,7 @@
     apb.write_ok(STASH_CTRL_ADDR, 32'h70);
     frb_stash_disable();
 
-    // Slot clear, update drop on a bank removed by maintenance, and retire
+    // Slot clear, update drop on a bank removed by maintenance whose fills fail, and retire
     stream_part(2, 16'h000f);
     base = 40'h44_0000_0000;
     slot_program(0, base, 6, 0, 2);
