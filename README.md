@@ -106,4 +106,4 @@ again since.
 - The write-back buffer proof ran past its 240 s limit on this machine while other jobs were running, with the design before and after the change to the buffer's W reads. A copy with the limit raised proved the current design in 590 s.
 - The test plan's cover points are produced and, where the test says so, confirmed by named tests (*Fribourg-LLC test plan*, section Cover points). No functional coverage is collected, so `make coverage` does not count them.
 - Coverage figures come from Verilator, which counts a combinational block as covered whenever it evaluates, also on cycles with no op in its stage, and puts no points on continuous assignments.
-- The top-level reference model checks data byte by byte, so it would not see a read that mixes two writes within one line visit. The slice testbench checks this only partly.
+- The top-level reference model checks each AXI read visit against one state of its line, besides byte by byte, but each read alone: a write whose SLVERR leaves open whether it happened may be seen by one read and not by a later one. The memory images of the maintenance checks are compared byte by byte only, ring reads are checked as whole record lines by the stash model, and bank lines are checked only in memory after a retire. A visit that the search cannot decide within 20,000 steps fails; no run has reached that limit. The slice testbench checks single versions only partly.
