@@ -29,6 +29,31 @@ also classes every line visit as one that must fail, may fail or cannot fail,
 and checks RRESP and BRESP against that class. At the end of each test every line that the model
 has seen is read back through AXI and checked.
 
+A byte check alone would pass a read visit that mixes two versions of its
+line, so the model also checks every read visit as a whole, as *Fribourg-LLC
+interface*, section Line visits, requires. When the last beat of a visit
+arrives, the model looks for one state of the line that gives every byte the
+visit returned, in all of its beats. A state is a set of the line's write
+visits applied in an order that the ordering rules allow. The set holds every
+write that completed before the read's AR handshake and, with each of its
+writes, every write that must come before it, and it holds no write whose AW
+handshake came after the visit's first beat. Bytes that the same writes cover
+must come from one write, so the search runs over a few byte groups, not over
+bytes. A visit that no state explains fails, and the model prints the writes
+that could have supplied each group. A write whose SLVERR leaves it open
+whether it happened may be in the state or not, an atomic whose result the
+model cannot predict matches any value, and a burst that returns to a line
+counts as two writes there. Beats of a FIXED read that fall on the same bytes
+must agree. The memory images that the maintenance checks compare are not read
+visits and are checked byte by byte only. The unit test ``model_versions``
+(``dv/unit/model``) feeds the model planted mixes that pass the byte check and
+shows that the visit check rejects each of them, and that it accepts the
+states the rules allow. The check was also run against a deliberate test bug
+on a copy of the testbench, an agent that hands back the high half of the
+previous whole-line read of the same line. ``top_line_versions_1`` then
+failed, and of the 21 planted beats 15 passed the byte check and were caught
+by the visit check, while the byte check caught the other six.
+
 For AXI atomics the model applies the lane arithmetic of *Fribourg-LLC
 interface*, section Atomic and sketch arithmetic, and checks AtomicLoad old
 values. The stream model (``dv/model/frb_model_streams.c``) follows the sketch
@@ -520,13 +545,16 @@ proof of the MSHR unit alone would only restate its assumption.
 Status
 ======
 
-The status column of the tables below gives the result of the last full
-``make test`` run of this build. All 376 runs of the 188 listed tests were
-made, 80 top-level, 43 slice and 65 unit tests in each simulator, and 374
-passed. The two failures are the known failure below, in each simulator.
-``top_mix_short`` was added after that run. A later run of every top-level
-test alone (81 tests, 162 runs) passed 160, with ``top_fill_bandwidth``
-failing as expected in each simulator.
+The status column of the tables below gives the result of the last full run
+of every test list that ``make test`` runs, in the simulator and in Verilator.
+All 390 runs of the 195 listed tests were made, 86 top-level, 43 slice and 66
+unit tests in each simulator, and 384 passed. Two failures are the known
+failure below, in each simulator. ``top_sketch_drop`` and ``top_irq_events``
+failed in each simulator because they emptied the mask of an armed slot's
+partition to drop sketch updates, which the block now refuses as
+*Fribourg-LLC interface*, section PART_MASKp, requires. Both now drop the
+updates through failed fills instead, and passed in each simulator in a run of
+their own after that change.
 
 .. list-table::
    :header-rows: 1
@@ -583,6 +611,15 @@ AXI ports and ordering
      - ``top_illegal_burst``
      - Burst type 3, WRAP of three beats, unaligned WRAP and size 6 answer
        SLVERR on every beat or on B and change nothing
+     - passes
+   * - Whole-line writes on one port read on the other, with random
+       latency and backpressure, over six lines of which three share a set of
+       a two-way partition
+     - ``top_line_versions_1``, ``top_line_versions_2``
+     - Every byte of a write holds its pattern id. Each whole-line read must
+       hold one id that was written to its line, and every read visit (whole
+       line, WRAP, 16-byte, FIXED and narrow beats) must show one state of
+       the line in the model
      - passes
    * - Exclusive accesses
      - ``top_exclusive``
@@ -767,6 +804,18 @@ Partitions
      - Misses fail with SLVERR and read no memory, hits answer OKAY, a burst
        fails only its missing visits, ``CNT_MISS`` counts the failed and
        cold visits
+     - passes
+   * - A mask write that would empty an engine's partition
+     - ``top_part_mask_engines``
+     - ``PART_MASKp`` of zero is refused with PSLVERR for a sketch slot's
+       partition in CLEARING, READY, ACTIVE and RETIRING and taken in IDLE,
+       and for the ring's partition while ``ENABLE`` is set and, after a
+       disable, while the zeroing runs, and taken once it has finished. A
+       non-empty mask and another slot's partition are free. The slot state
+       or ``STATUS.MAINT_BUSY`` is read on both sides of each write, and a
+       write that a state change brackets is not judged. The cleared bank and
+       the ring read zero through AXI, the ring with no memory read, and the
+       bank's counters match the model after its retire.
      - passes
 
 Errors
@@ -1201,11 +1250,17 @@ slot reads IDLE.
    * - ``top_sketch_zero``
      - Two sparse epochs on one bank range with every bank line evicted in
        mid-epoch; untouched counters read zero in memory (row 3)
+   * - ``top_sketch_bank_top``
+     - A count-min bank of 16-bit counters and a count-sketch bank of 32-bit
+       counters that each end exactly at 2^40: an ARM one 256-byte group
+       higher is refused, the ARM at 2^40 is taken, and 600 digests later the
+       retired counters in memory match the model
    * - ``top_sketch_drop``
-     - Updates to a bank whose lines were evicted and whose fills fail: 40
-       drops in ``CNT_UPDATE_DROP`` and ``IRQ_STATUS.UPDATE_DROP``; the
-       counters are not compared. The mask of an ACTIVE slot's partition
-       cannot be emptied, so a failed fill is the way to drop an update
+     - Updates to a bank whose lines were evicted, with every fill of those
+       lines failing: 40 drops in ``CNT_UPDATE_DROP``, with
+       ``IRQ_STATUS.UPDATE_DROP`` and ``FILL_ERR`` set. After the retire every
+       counter in memory matches the model, which applies none of the dropped
+       updates.
    * - ``top_streams``
      - Both stream ports offered data for 2,000 cycles with both engines off:
        each digest and record taken is counted as dropped (2,000 digests and
@@ -1276,6 +1331,11 @@ read of a ring line.
    * - ``top_stash_reset``
      - Reset in mid-stream, a beat offered from reset taken within 16 cycles
        of ``INIT_DONE`` and dropped, then a ring enabled during the walk
+   * - ``top_stash_ring_top``
+     - A ring of 64 records that ends exactly at 2^40, after an enable one
+       record higher is refused: every ring line, the last line below 2^40
+       included, reads zero with no memory read, and 80 records over more
+       than one lap read back as the model predicts
 
 The ``PART_MASK`` and ``STASH_CTRL`` refusals of row D are checked at the top
 level by ``top_regs_map``, and the STASH parked behind a failing fill by
@@ -1344,6 +1404,15 @@ completion.
        order (row 2)
      - Memory ends with version 2. All 12 rounds had two write-backs of one
        line in the last run.
+   * - ``top_maint_range_top``
+     - ``MAINT_END_HI`` written with all ones and with bit 8 and other bits
+       set, then ZERO and CLEAN by ranges that end at 2^40 over the top 32
+       lines, resident dirty and missing
+     - ``MAINT_END_HI`` reads back nine bits as written. ZERO reads no
+       memory and every line of the range, the last line below 2^40
+       included, reads zero. With bit 8 set the end is 2^40 whatever
+       ``MAINT_END_LO`` holds. After the CLEAN memory holds the latest data
+       of every line, and the last line has been written back.
    * - ``top_maint_mask_narrow``
      - A partition's mask narrowed while it holds lines in the removed ways
      - The lines keep hitting, allocations use the new ways only, and
@@ -1488,3 +1557,13 @@ one way, as stated, and a different reading would need the tests changed.
 * Empty-range maintenance "completes at once": the tests allow 32 cycles.
 * ``MAINT_CMD`` written without START: the tests expect the fields to be kept
   and read back.
+* A ring disabled while its zeroing runs: ``top_part_mask_engines`` expects
+  the zeroing to run to its end and leave every ring line zero and resident,
+  and expects ``PART_MASK`` writes that empty the ring's partition to be
+  refused until then. With no other maintenance queued, the test takes
+  ``STATUS.MAINT_BUSY`` as the sign that the zeroing has finished.
+* A FIXED read whose beats fall in one line is one line visit by the
+  definition of *Fribourg-LLC interface*, section Line visits, so the model
+  requires its beats to return the same values for the same bytes.
+* The order of a write burst's two visits of one line: the model lets a read
+  see either visit without the other.

@@ -710,10 +710,10 @@ long long frb_maint_first_line(void) {
   return (long long)((((uint64_t)maint.start_hi << 32) | maint.start_lo) >> 6);
 }
 
+/* END_HI bit 8 sets the end to 2^40, whatever the other end bits hold */
 long long frb_maint_range_lines(void) {
   uint64_t first = (((uint64_t)maint.start_hi << 32) | maint.start_lo) >> 6;
-  uint64_t end = (((uint64_t)maint.end_hi << 32) | maint.end_lo) >> 6;
-  /* Bit 8 of MAINT_END_HI is address bit 40: the end is then 2^40 */
+  uint64_t end = (((uint64_t)(maint.end_hi & 0xffu) << 32) | maint.end_lo) >> 6;
   if (maint.end_hi & 0x100u) end = ADDR_LIMIT >> 6;
   return end > first ? (long long)(end - first) : 0;
 }

@@ -55,7 +55,7 @@
       maint_reg(REG_MAINT_START_LO, start_addr[31:0], "MAINT_START_LO");
       maint_reg(REG_MAINT_START_HI, 32'(start_addr[39:32]), "MAINT_START_HI");
       maint_reg(REG_MAINT_END_LO, end_addr[31:0], "MAINT_END_LO");
-      maint_reg(REG_MAINT_END_HI, 32'(end_addr[39:32]), "MAINT_END_HI");
+      maint_reg(REG_MAINT_END_HI, 32'(end_addr[40:32]), "MAINT_END_HI");
     end
     maint_reg(REG_MAINT_CMD, 32'h8000_0000 | 32'(part << 8) | 32'(range << 4) | 32'(op),
               "MAINT_CMD with START");
@@ -1264,18 +1264,18 @@
     cycles(200);
     maint_start(MAINT_CLEAN_INVALIDATE, 0, 2);
     maint_wait();
-    // The mask of an ACTIVE slot's partition cannot be emptied, so the fills fail
-    for (int line = 0; line < frb_sketch_bank_bytes(0) / LINE_BYTES; line++) begin
-      mem.set_rd_err(base / LINE_BYTES + line, 1);
-    end
+
+    // Fail the fills of the removed bank, because its partition's mask cannot be emptied
+    for (int line = 0; line < 16; line++) mem.set_rd_err(base / LINE_BYTES + line, 1);
     frb_sketch_hold_updates(1);
     list = '{digest(9, 5, 5)};
     send_digests(list);
-    cycles(200);
+    cycles(600);
+    mem.clear_errors();
+    apb.write_ok(REG_IRQ_STATUS, 32'h1 << IRQ_FILL_ERR);
     irq_bit_check(IRQ_UPDATE_DROP, "UPDATE_DROP");
     frb_sketch_hold_updates(0);
     expect_reg(UPDATE_DROP_ADDR, 32'(frb_sketch_update_drops()), "CNT_UPDATE_DROP");
-    mem.clear_errors();
     sketch_enable(0);
     slot_retire(0);
     cycles(3000);
@@ -1510,6 +1510,11 @@
     region.parts = '{2};
     region.long_pct = 0;
     region.exclusive_pct = 0;
+
+    // Keep the atomics' IDs 0x80 to 0x8F to themselves, because AXI leaves the
+    // response order of a shared atomic ID open
+    traffic.id_max = 127;
+    region.id_max = 127;
     for (int i = 0; i < 4; i++) begin
       mixed_atomic_lines[0].push_back(random_la());
       mixed_atomic_lines[1].push_back(random_la());
