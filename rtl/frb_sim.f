@@ -8,6 +8,7 @@ rtl/sim/fakeregfile_128x64.sv
 rtl/sim/fakeregfile_32x46.sv
 rtl/sim/fakeregfile_64x64.sv
 rtl/chk/frb_atomic_alu_chk.sv
+rtl/chk/frb_cb_hazard_ref.sv
 rtl/chk/frb_atomic_unit_chk.sv
 rtl/chk/frb_axi_ingress_chk.sv
 rtl/chk/frb_data_array_chk.sv

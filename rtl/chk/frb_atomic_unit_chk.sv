@@ -41,22 +41,20 @@ module frb_atomic_unit_chk
 
   assign amo_arg = amo_arg_t'(da_cb_d2_arg);
 
-  // Find one line in two entries, and an array read of a line that a dirty entry holds
-  always_comb begin
-    duplicate  = 1'b0;
-    stale_read = 1'b0;
-    for (int e = 0; e < CB_ENTRIES; e++) begin
-      for (int f = e + 1; f < CB_ENTRIES; f++) begin
-        if (valid_q[e] && valid_q[f] && (set_q[e] == set_q[f]) && (way_q[e] == way_q[f])) begin
-          duplicate = 1'b1;
-        end
-      end
-      if (da_cb_d1_read && data_dirty_q[e] && (data_set_q[e] == da_cb_d1_set)
-          && (data_way_q[e] == da_cb_d1_way)) begin
-        stale_read = 1'b1;
-      end
-    end
-  end
+  // Hazards, by the reference shared with the formal proof
+  frb_cb_hazard_ref u_hazard_ref (
+      .valid     (valid_q),
+      .set       (set_q),
+      .way       (way_q),
+      .data_dirty(data_dirty_q),
+      .data_set  (data_set_q),
+      .data_way  (data_way_q),
+      .read      (da_cb_d1_read),
+      .read_set  (da_cb_d1_set),
+      .read_way  (da_cb_d1_way),
+      .duplicate (duplicate),
+      .stale_read(stale_read)
+  );
 
   // No line in two buffer entries
   assert_no_duplicate :
