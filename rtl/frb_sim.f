@@ -18,6 +18,7 @@ rtl/chk/frb_mshr_chk.sv
 rtl/chk/frb_op_pool_chk.sv
 rtl/chk/frb_order_tracker_chk.sv
 rtl/chk/frb_regs_chk.sv
+rtl/chk/frb_slice_chk.sv
 rtl/chk/frb_sketch_chk.sv
 rtl/chk/frb_stash_chk.sv
 rtl/chk/frb_tag_pipe_chk.sv
