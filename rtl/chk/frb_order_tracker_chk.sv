@@ -234,6 +234,43 @@ module frb_order_tracker_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     b_push |-> entry_valid_q[b_entry] && entry_sent_q[b_entry] && (entry_open_q[b_entry] == '0));
 
+  // Watch the visits of every slot, by the reference shared with the formal proof
+  logic [RD_SLOTS-1:0] beat_wrong;
+
+  for (genvar s = 0; s < RD_SLOTS; s++) begin : g_watch
+    frb_trk_watch_ref u_watch_ref (
+        .clk            (clk),
+        .rst_n          (rst_n),
+        .pick           (trk_ing_rd_slot == RD_TAG_W'(s)),
+        .alloc          (rd_alloc),
+        .alloc_slot     (trk_ing_rd_slot),
+        .alloc_id       (ing_trk_rd.id),
+        .alloc_offset   (ing_trk_rd.offset),
+        .alloc_size     (ing_trk_rd.size),
+        .alloc_wrap_mask(ing_trk_rd.wrap_mask),
+        .alloc_beats    (ing_trk_rd.beats),
+        .alloc_last     (ing_trk_rd.last),
+        .alloc_err      (ing_trk_rd.err),
+        .rsp_valid      (xbar_trk_rsp_valid && xbar_trk_rsp.is_data),
+        .rsp_slot       (xbar_trk_rsp.rd_tag),
+        .rsp_half       (xbar_trk_rsp.half),
+        .rsp_resp       (xbar_trk_rsp.resp),
+        .rsp_data       (xbar_trk_rsp.data),
+        .r_fire         (r_fire),
+        .r_id           (trk_axi_r.id),
+        .r_resp         (trk_axi_r.resp),
+        .r_last         (trk_axi_r.last),
+        .r_data         (trk_axi_r.data),
+        .beat_wrong     (beat_wrong[s])
+    );
+  end
+
+  // Every beat of a watched visit leaves once, in its place among the beats
+  // of its ID, with its slice data, error and LAST
+  a_r_watched_beat :
+  assert property (@(posedge clk) disable iff (!rst_n) beat_wrong == '0)
+  else $error("R beat of ID %0h out of place or with the wrong data", trk_axi_r.id);
+
 endmodule
 
 bind frb_order_tracker frb_order_tracker_chk u_chk (

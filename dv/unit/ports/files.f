@@ -10,5 +10,6 @@ rtl/frb_ing_wgather.sv
 rtl/frb_axi_ingress.sv
 rtl/frb_order_tracker.sv
 rtl/chk/frb_axi_ingress_chk.sv
+rtl/chk/frb_trk_watch_ref.sv
 rtl/chk/frb_order_tracker_chk.sv
 dv/unit/ports/tb_ports.sv
