@@ -50,6 +50,8 @@ module frb_stash
     // Status and events
     output logic              stash_regs_ring_en,
     output logic [PART_W-1:0] stash_regs_ring_part,
+    output logic              stash_regs_zero_busy,
+    output logic [PART_W-1:0] stash_regs_zero_part,
     output logic              stash_regs_ready,
     output logic              stash_regs_drop,
     output logic              stash_regs_malformed
@@ -174,7 +176,7 @@ module frb_stash
   logic                                    refused;
   logic                                    wr;
   logic        [      LA_W-1:0]            zero_start;
-  logic        [        LA_W:0]            zero_end;
+  logic        [  END_LA_W-1:0]            zero_end;
 
   // Ring state
   assign ring_ready = ring_en_q && !zero_wait_q;
@@ -485,10 +487,9 @@ module frb_stash
     end
   end
 
-  // A ring that ends at 2^40 has an end line the command cannot hold; its last
-  // line is left out, and the first STASH to it allocates without a fill
+  // Zero the ring's lines; a ring may end at 2^40
   assign zero_start = {rec_addr_q, 1'b0};
-  assign zero_end = {1'b0, zero_start} + ((LA_W + 1)'(LINES) << cmd_size_q);
+  assign zero_end = {1'b0, zero_start} + (END_LA_W'(LINES) << cmd_size_q);
 
   assign stash_mnt_cmd_valid = cmd_valid_q;
   assign stash_mnt_cmd = '{
@@ -496,7 +497,7 @@ module frb_stash
           by_range: 1'b1,
           part: rec_part_q,
           start_la: zero_start,
-          end_la: zero_end[LA_W] ? '1 : zero_end[LA_W-1:0]
+          end_la: zero_end
       };
 
   // Drop and malformed counters and their interrupt pulses
@@ -520,6 +521,8 @@ module frb_stash
 
   assign stash_regs_ring_en   = ring_en_q;
   assign stash_regs_ring_part = ring_part_q;
+  assign stash_regs_zero_busy = zero_wait_q;
+  assign stash_regs_zero_part = rec_part_q;
   assign stash_regs_ready     = ring_ready;
   assign stash_regs_drop      = drop_q;
   assign stash_regs_malformed = malformed_q;
