@@ -30,6 +30,11 @@ module fakeram7_256x32 (
   // after a write, so the model drives unknowns then, or the inverted word
   // where the simulator has two states.
   assign unknown_probe = 1'bx;
+  // Synthesis and formal tools take the two-state word, as they have no unknowns
+`ifdef SYNTHESIS
+  assign rd_out = read_fresh_q ? read_q : ~read_q;
+`else
   assign rd_out = read_fresh_q ? read_q : ($isunknown(unknown_probe) ? 'x : ~read_q);
+`endif
 
 endmodule

@@ -36,6 +36,11 @@ module fakeregfile_64x64 (
   // that the output holds after a cycle without a read, so the model drives
   // unknowns then, or the inverted word where the simulator has two states.
   assign unknown_probe = 1'bx;
+  // Synthesis and formal tools take the two-state word, as they have no unknowns
+`ifdef SYNTHESIS
+  assign rdata_out = read_fresh_q ? read_q : ~read_q;
+`else
   assign rdata_out = read_fresh_q ? read_q : ($isunknown(unknown_probe) ? 'x : ~read_q);
+`endif
 
 endmodule
