@@ -82,7 +82,10 @@ formal:
 	  rm -rf $(BUILD)/formal/$$name; \
 	  (cd formal && sby -f -d $(abspath $(BUILD))/formal/$$name $$name.sby) >$$log 2>&1; rc=$$?; \
 	  if [ $$rc -eq 0 ] && grep -q 'DONE (PASS, rc=0)' $$log; then \
-	    echo "formal: $$name passed ($$(sed -n 's/.*Elapsed clock time.*(\([0-9]*\)).*/\1/p' $$log) s)"; \
+	    depth=$$(sed -n 's/^depth[[:space:]]*\([0-9]*\).*/\1/p' $$proof); \
+	    kind=proved; \
+	    grep -q '^mode bmc' $$proof && kind="passed, bounded to $$depth cycles"; \
+	    echo "formal: $$name $$kind ($$(sed -n 's/.*Elapsed clock time.*(\([0-9]*\)).*/\1/p' $$log) s)"; \
 	  else \
 	    status=$$(grep -o 'DONE ([A-Z]*' $$log | tail -1 | cut -c7-); \
 	    echo "formal: $$name FAILED: $${status:-no result}, see $$log"; \

@@ -1,10 +1,10 @@
 # Coalescing buffer tag side: at most one entry a line, a T2 match that stays
 # current, and LRU ranks that stay a permutation; T2 is modelled by its rules.
-# Proved by k-induction at depth 3
+# Proved by k-induction at depth 6
 
 [options]
 mode prove
-depth 3
+depth 6
 timeout 240
 
 [engines]

@@ -31,21 +31,21 @@ module frb_fv_cb_entries
     input logic [   LINE_W-1:0] da_cb_d2_line
 );
 
-  logic [ SET_W_MAX-1:0]                 tp_cb_t1_set;
-  logic [CB_ENTRIES-1:0]                 cb_tp_t1_set_match;
-  logic [CB_ENTRIES-1:0]                 cb_tp_valid;
-  logic [CB_ENTRIES-1:0][     WAY_W-1:0] cb_tp_way;
-  logic [CB_ENTRIES-1:0][ SET_W_MAX-1:0] cb_tp_set;
-  logic [      CB_W-1:0]                 cb_tp_take_idx;
-  logic [ SET_W_MAX-1:0]                 tp_cb_t2_set;
-  logic [     WAY_W-1:0]                 tp_cb_t2_way;
-  logic [      CB_W-1:0]                 tp_cb_t2_touch_idx;
-  logic [      CB_W-1:0]                 tp_cb_t2_free_idx;
-  logic [    LINE_W-1:0]                 cb_da_d2_line;
-  logic                                  cb_da_d2_dirty;
-  logic [ SET_W_MAX-1:0]                 cb_da_d2_set;
-  logic [     WAY_W-1:0]                 cb_da_d2_way;
-  logic [    LINE_W-1:0]                 cb_da_d2_result;
+  logic [ SET_W_MAX-1:0]                tp_cb_t1_set;
+  logic [CB_ENTRIES-1:0]                cb_tp_t1_set_match;
+  logic [CB_ENTRIES-1:0]                cb_tp_valid;
+  logic [CB_ENTRIES-1:0][    WAY_W-1:0] cb_tp_way;
+  logic [CB_ENTRIES-1:0][SET_W_MAX-1:0] cb_tp_set;
+  logic [      CB_W-1:0]                cb_tp_take_idx;
+  logic [ SET_W_MAX-1:0]                tp_cb_t2_set;
+  logic [     WAY_W-1:0]                tp_cb_t2_way;
+  logic [      CB_W-1:0]                tp_cb_t2_touch_idx;
+  logic [      CB_W-1:0]                tp_cb_t2_free_idx;
+  logic [    LINE_W-1:0]                cb_da_d2_line;
+  logic                                 cb_da_d2_dirty;
+  logic [ SET_W_MAX-1:0]                cb_da_d2_set;
+  logic [     WAY_W-1:0]                cb_da_d2_way;
+  logic [    LINE_W-1:0]                cb_da_d2_result;
 
   frb_atomic_unit dut (
       .clk                 (clk),

@@ -15,18 +15,18 @@ module frb_slice_chk
 ) (
     /* verilator lint_off UNUSEDSIGNAL */
     // Only the fields under check are read
-    input logic                  clk,
-    input logic                  rst_n,
-    input logic                  t2_fire,
-    input logic [           3:0] t2_outcome,
-    input logic                  t2_needs_fill,
-    input logic [      LA_W-1:0] t2_la,
-    input logic [     WAY_W-1:0] victim_way,
-    input logic                  t2_tag_we,
-    input logic [     WAY_W-1:0] t2_wr_way,
-    input logic [   ENTRY_W-1:0] t2_new_entry,
-    input logic                  slc_mif_ar_valid,
-    input fill_req_t             slc_mif_ar
+    input logic                    clk,
+    input logic                    rst_n,
+    input logic                    t2_fire,
+    input logic      [        3:0] t2_outcome,
+    input logic                    t2_needs_fill,
+    input logic      [   LA_W-1:0] t2_la,
+    input logic      [  WAY_W-1:0] victim_way,
+    input logic                    t2_tag_we,
+    input logic      [  WAY_W-1:0] t2_wr_way,
+    input logic      [ENTRY_W-1:0] t2_new_entry,
+    input logic                    slc_mif_ar_valid,
+    input fill_req_t               slc_mif_ar
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -34,16 +34,16 @@ module frb_slice_chk
   localparam logic [STATE_W-1:0] STATE_INVALID = '0;
   localparam logic [3:0] OUTCOME_ALLOC = 4'd5;
 
-  logic [SET_W-1:0] t2_set;
-  logic [TAG_W-1:0] new_tag;
-  logic             new_invalid;
-  logic             no_fill_alloc;
-  logic [SET_W-1:0] ar_set;
-  logic             ar_to_no_fill_line;
+  logic [SET_W-1:0]               t2_set;
+  logic [TAG_W-1:0]               new_tag;
+  logic                           new_invalid;
+  logic                           no_fill_alloc;
+  logic [SET_W-1:0]               ar_set;
+  logic                           ar_to_no_fill_line;
 
   // Lines allocated without a fill, by set and way, until their tag changes
-  logic [SETS-1:0][NUM_WAYS-1:0] no_fill_q;
-  logic [LA_W-1:0]               no_fill_la_q[SETS][NUM_WAYS];
+  logic [ SETS-1:0][NUM_WAYS-1:0] no_fill_q;
+  logic [ LA_W-1:0]               no_fill_la_q       [SETS][NUM_WAYS];
 
   assign t2_set        = t2_la[SET_LSB+:SET_W];
   assign new_tag       = t2_new_entry[ENTRY_W-1-:TAG_W];

@@ -17,8 +17,8 @@ module frb_trk_watch_ref
 
     // Read visits as they are given a slot
     input logic                  alloc,
-    input logic [RD_TAG_W-1:0]   alloc_slot,
-    input logic [    ID_W-1:0]   alloc_id,
+    input logic [  RD_TAG_W-1:0] alloc_slot,
+    input logic [      ID_W-1:0] alloc_id,
     input logic [LINE_OFF_W-1:0] alloc_offset,
     input logic [           2:0] alloc_size,
     input logic [LINE_OFF_W-1:0] alloc_wrap_mask,
@@ -27,18 +27,18 @@ module frb_trk_watch_ref
     input logic                  alloc_err,
 
     // Slice data beats
-    input logic                rsp_valid,
-    input logic [RD_TAG_W-1:0] rsp_slot,
-    input logic                rsp_half,
-    input axi_resp_e           rsp_resp,
-    input logic [ CHECK_W-1:0] rsp_data,
+    input logic                     rsp_valid,
+    input logic      [RD_TAG_W-1:0] rsp_slot,
+    input logic                     rsp_half,
+    input axi_resp_e                rsp_resp,
+    input logic      [ CHECK_W-1:0] rsp_data,
 
     // R beats taken
-    input logic               r_fire,
-    input logic [   ID_W-1:0] r_id,
-    input axi_resp_e          r_resp,
-    input logic               r_last,
-    input logic [CHECK_W-1:0] r_data,
+    input logic                    r_fire,
+    input logic      [   ID_W-1:0] r_id,
+    input axi_resp_e               r_resp,
+    input logic                    r_last,
+    input logic      [CHECK_W-1:0] r_data,
 
     output logic beat_wrong
 );
@@ -58,33 +58,33 @@ module frb_trk_watch_ref
   end
 
   // The watched visit: beats of its ID still ahead of it, and its own beats
-  logic                                 watch_q;
-  logic [RD_TAG_W-1:0]                  slot_q;
-  logic [    ID_W-1:0]                  id_q;
-  logic [ COUNT_W-1:0]                  ahead_q;
-  logic [         6:0]                  left_q;
-  logic [LINE_OFF_W-1:0]                offset_q;
-  logic [         2:0]                  size_q;
-  logic [LINE_OFF_W-1:0]                wrap_mask_q;
-  logic                                 last_q;
-  logic                                 err_q;
-  logic [  HALVES-1:0]                  half_in_q;
-  logic [  HALVES-1:0]                  half_err_q;
-  logic [  HALVES-1:0][CHECK_W-1:0]     half_data_q;
-  logic                                 slot_open_q;
-  logic                                 capture;
-  logic                                 start;
-  logic                                 own_beat;
-  logic                                 half;
-  logic [LINE_OFF_W-1:0]                step;
-  logic [LINE_OFF_W-1:0]                aligned;
-  logic [LINE_OFF_W-1:0]                next_offset;
+  logic                               watch_q;
+  logic [  RD_TAG_W-1:0]              slot_q;
+  logic [      ID_W-1:0]              id_q;
+  logic [   COUNT_W-1:0]              ahead_q;
+  logic [           6:0]              left_q;
+  logic [LINE_OFF_W-1:0]              offset_q;
+  logic [           2:0]              size_q;
+  logic [LINE_OFF_W-1:0]              wrap_mask_q;
+  logic                               last_q;
+  logic                               err_q;
+  logic [    HALVES-1:0]              half_in_q;
+  logic [    HALVES-1:0]              half_err_q;
+  logic [    HALVES-1:0][CHECK_W-1:0] half_data_q;
+  logic                               slot_open_q;
+  logic                               capture;
+  logic                               start;
+  logic                               own_beat;
+  logic                               half;
+  logic [LINE_OFF_W-1:0]              step;
+  logic [LINE_OFF_W-1:0]              aligned;
+  logic [LINE_OFF_W-1:0]              next_offset;
 
-  assign start    = pick && alloc && !watch_q;
-  assign own_beat = watch_q && r_fire && (r_id == id_q) && (ahead_q == '0);
+  assign start       = pick && alloc && !watch_q;
+  assign own_beat    = watch_q && r_fire && (r_id == id_q) && (ahead_q == '0);
 
   // The slot may be given to a new visit while the last beats wait for R
-  assign capture = watch_q && slot_open_q && rsp_valid && (rsp_slot == slot_q);
+  assign capture     = watch_q && slot_open_q && rsp_valid && (rsp_slot == slot_q);
 
   // Step the beat address as AXI does, wrapping inside the mask
   assign half        = offset_q[LINE_OFF_W-1];
