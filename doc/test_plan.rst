@@ -283,7 +283,14 @@ uses six deferred immediate assertions: bytes outside the op unchanged, sticky
 lanes kept, saturating adds moving only toward the addend's sign, and max
 results that equal one input and lower nothing. The coalescing-buffer checker
 asserts that no line is in two entries and that no op reads a line from the
-macros while a dirty entry holds it. The stash engine and the maintenance
+macros while a dirty entry holds it. The order-tracker checker watches the
+visits of every read slot. Each R beat of a watched visit must come in its
+place among the beats of its ID, with the data its slice sent for that half,
+an error response only where a half came back with one, and RLAST on the
+visit's last beat of a burst. The slice checker (``frb_slice_chk``) asserts
+that a line allocated by a STASH, a full-line WRITE or a ZERO is never read
+from memory while it stays allocated. The top-level stash tests also report
+every memory read that falls in the ring. The stash engine and the maintenance
 controller have checkers of their own. The FIFO checker keeps its own copy of
 the entries and checks that each pop gives the oldest. The properties proved
 by ``make formal`` (section Formal proofs) are among these assertions.
@@ -337,11 +344,19 @@ Formal proofs
 ``make formal`` runs every SymbiYosys proof in ``formal/``, one ``.sby`` file
 each. A small wrapper module instantiates the unit, drives reset low in the
 first cycle only, holds the environment assumptions and states the properties
-as immediate or one-expression clocked assertions. All four proofs are full
-proofs (``mode prove``, ABC ``pdr``), not bounded checks. The target fails when
-a proof fails, errors, times out (240 s each) or ends undecided. Each property
-is also concurrent SVA in the unit's bound checker, so ``make test`` runs it
-in the simulator.
+as immediate or one-expression clocked assertions. Most proofs are full
+proofs (``mode prove``, with ABC ``pdr`` or k-induction). A bounded check
+(``mode bmc``) covers only the cycles up to its depth after reset. Its
+``.sby`` file states the depth, and ``make formal`` reports it as bounded.
+The target fails when a proof fails, errors, times out (240 s each) or ends
+undecided. Each property is also concurrent SVA in the unit's bound checker,
+so ``make test`` runs it in the simulator.
+
+Where a unit's neighbour decides what the unit sees, the wrapper models that
+neighbour by its rules. The comment above each assumption states the rule it
+stands for, taken from *Fribourg-LLC architecture* (sections Tag pipeline, T2
+outcomes, Data stage and data array, Coalescing buffer and atomic unit) or
+from the neighbour's own checker.
 
 .. list-table::
    :header-rows: 1
@@ -388,18 +403,65 @@ in the simulator.
        acknowledges only ops it was given. 4 sets, slice 0. Checker:
        ``frb_maint_chk`` states the same rules at the controller's ports
        (``a_done_after_acks``, ``a_done_after_entries``, ``a_idle_quiet``)
+   * - ``cb_entries``
+     - ``frb_atomic_unit`` tag side: no line in two entries; the buffer match
+       that T1 registers for T2, with the bypass of T2's own change, still
+       holds for every live entry; the LRU ranks stay a permutation.
+       k-induction, depth 6
+     - T2 changes one entry a cycle and only when it fires; it takes an entry
+       for a way its match shows unbuffered, and touches or frees a buffered
+       one; the data stage may hold T2. Sets and ways from four values each,
+       eight entries as in the design. Checker: ``frb_atomic_unit_chk``
+       (``assert_no_duplicate``) and ``frb_tag_pipe_chk``
+       (``a_cb_not_stale``)
+   * - ``cb``
+     - ``frb_atomic_unit`` with ``frb_data_array``: no array read in the
+       first data-stage cycle of a line that a dirty entry holds, and no
+       line in two entries. **Bounded, 11 cycles**
+     - T2 builds each op as the tag pipeline does from a free outcome (ack,
+       error, hit, maintenance, allocation) and keeps each line's tag state
+       and pending fill: hits and maintenance find valid lines, only replays
+       reach a pending line, and a fill is written only after its victim is
+       read out. The op register to the data array holds while the data
+       stage is not ready. 4 sets, four ways. Checker:
+       ``frb_atomic_unit_chk`` (``assert_no_stale_read``)
+   * - ``tracker``
+     - ``frb_order_tracker`` read side, at its ports: every beat of a watched
+       visit leaves on R in its place among the beats of its ID (request
+       order across slices), once, with the data its slice sent for that
+       half, an error only where a half had one, and RLAST on the last beat;
+       R holds until taken. **Bounded, 10 cycles**
+     - The ingress holds a visit until it is taken and offers legal visits
+       (a wrap mask of 2^k - 1, 1 to 64 beats of at most 32 bytes, an
+       AtomicLoad of one beat); slices answer each half a visit needs once,
+       and no half of an error visit. Two IDs, visits offered slots 0 to 3
+       only, data compared on four bits, no write bursts. Any visit can be
+       the watched one. Reference ``frb_trk_watch_ref``, shared with
+       ``frb_order_tracker_chk`` (``a_r_watched_beat``)
 
-The four proofs take about 90 s on one core, most of it ``wbb``. They run
-one after another, and ``make formal`` writes each log to ``build/formal``. Each was
+The seven proofs took 203 s in the last run of ``make formal``, one after
+another on one core: ``wbb`` 87 s, ``tracker`` 59 s, ``cb_entries`` 22 s,
+``maint_walker`` 17 s, ``cb`` 11 s, ``maint`` 4 s and ``fifo`` 3 s.
+``make formal`` writes each log to ``build/formal``. Each of the first four was
 shown to fail with a one-line fault planted in a copy of ``rtl/``: a FIFO read
 pointer that wraps one entry late, a write-back entry that forgets its older
 entries of the same line, a B that frees every entry, same-cycle maintenance
 arrivals queued in reverse origin order, an idle controller that waits while
 commands arrive, and a walker that skips its write-back snapshot or finishes
-with one acknowledgement open.
+with one acknowledgement open. The newer three fail in the same way on a
+T1 buffer match without the bypass of T2's take (``cb_entries``), a data
+stage that reads a pair in the cycle its displaced line is written back
+(``cb``), and a tracker that reads the other half from its slot RAM or
+lets a visit start before an older one of its ID (``tracker``).
 
-The MSHRs, the op pool, the order tracker and the atomic unit have no proof
-yet. One MSHR per line is decided by the tag pipeline's allocation, so a
+The ``cb`` and ``tracker`` proofs are bounded because ABC ``pdr`` was
+stopped unfinished, after 17 minutes on ``cb`` and 8 minutes on ``tracker``,
+and the bounded check did not reach one cycle deeper within three minutes.
+Both check only the first 11 or 10 cycles after reset, room for a few ops or
+visits. The tracker proof also lets visits use four of
+the 32 slots and two IDs only.
+
+The MSHRs and the op pool have no proof yet. One MSHR per line is decided by the tag pipeline's allocation, so a
 proof of the MSHR unit alone would only restate its assumption.
 
 Status
