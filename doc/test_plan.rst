@@ -417,7 +417,7 @@ from the neighbour's own checker.
    * - ``cb``
      - ``frb_atomic_unit`` with ``frb_data_array``: no array read in the
        first data-stage cycle of a line that a dirty entry holds, and no
-       line in two entries. **Bounded, 11 cycles**
+       line in two entries. **Bounded, 13 cycles**
      - T2 builds each op as the tag pipeline does from a free outcome (ack,
        error, hit, maintenance, allocation) and keeps each line's tag state
        and pending fill: hits and maintenance find valid lines, only replays
@@ -430,7 +430,7 @@ from the neighbour's own checker.
        visit leaves on R in its place among the beats of its ID (request
        order across slices), once, with the data its slice sent for that
        half, an error only where a half had one, and RLAST on the last beat;
-       R holds until taken. **Bounded, 10 cycles**
+       R holds until taken. **Bounded, 11 cycles**
      - The ingress holds a visit until it is taken and offers legal visits
        (a wrap mask of 2^k - 1, 1 to 64 beats of at most 32 bytes, an
        AtomicLoad of one beat); slices answer each half a visit needs once,
@@ -439,9 +439,9 @@ from the neighbour's own checker.
        the watched one. Reference ``frb_trk_watch_ref``, shared with
        ``frb_order_tracker_chk`` (``a_r_watched_beat``)
 
-The seven proofs took 203 s in the last run of ``make formal``, one after
-another on one core: ``wbb`` 87 s, ``tracker`` 59 s, ``cb_entries`` 22 s,
-``maint_walker`` 17 s, ``cb`` 11 s, ``maint`` 4 s and ``fifo`` 3 s.
+The seven proofs took 200 s in the last run of ``make formal``, one after
+another on one core: ``cb`` 68 s, ``wbb`` 65 s, ``tracker`` 37 s,
+``cb_entries`` 15 s, ``maint_walker`` 9 s, ``maint`` 3 s and ``fifo`` 3 s.
 ``make formal`` writes each log to ``build/formal``. Each of the first four was
 shown to fail with a one-line fault planted in a copy of ``rtl/``: a FIFO read
 pointer that wraps one entry late, a write-back entry that forgets its older
@@ -455,10 +455,11 @@ stage that reads a pair in the cycle its displaced line is written back
 lets a visit start before an older one of its ID (``tracker``).
 
 The ``cb`` and ``tracker`` proofs are bounded because ABC ``pdr`` was
-stopped unfinished, after 17 minutes on ``cb`` and 8 minutes on ``tracker``,
-and the bounded check did not reach one cycle deeper within three minutes.
-Both check only the first 11 or 10 cycles after reset, room for a few ops or
-visits. The tracker proof also lets visits use four of
+stopped unfinished, after 17 minutes on ``cb`` and 8 minutes on ``tracker``.
+They run on Bitwuzla, which reached two cycles deeper than ABC's ``bmc3`` in
+the same time. One cycle more would take about three minutes on ``cb`` and
+over three and a half on ``tracker``. Both check only the first 13 or 11
+cycles after reset, room for a few ops or visits. The tracker proof also lets visits use four of
 the 32 slots and two IDs only.
 
 The MSHRs and the op pool have no proof yet. One MSHR per line is decided by the tag pipeline's allocation, so a

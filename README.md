@@ -54,7 +54,7 @@ make lint elab mutants formal coverage test
 | `make lint` | Verilator `-Wall` and slang on the full-size block and on the 64-set layout size |
 | `make test` | Every self-checking test in `dv/*/tests.txt` and `dv/unit/*/tests.txt`, in the simulator and then in Verilator, with assertions on and a random start state; tests in `dv/known_failures.txt` are reported as expected failures |
 | `make elab` | Synthesis reads the whole design and fails on a latch, a combinational loop, or an undriven or multiply driven net |
-| `make formal` | SymbiYosys proofs of `formal/*.sby` at small sizes: FIFO order, write-back buffer ordering and ownership, maintenance completion order, start bound and write-back drain, one coalescing-buffer entry a line, and two bounded checks: no array read of a line that a dirty buffer entry holds (11 cycles) and the order tracker's per-ID read order and beat data (10 cycles). Any failed, timed-out or undecided proof fails, and a bounded check is reported with its depth |
+| `make formal` | SymbiYosys proofs of `formal/*.sby` at small sizes: FIFO order, write-back buffer ordering and ownership, maintenance completion order, start bound and write-back drain, one coalescing-buffer entry a line, and two bounded checks: no array read of a line that a dirty buffer entry holds (13 cycles) and the order tracker's per-ID read order and beat data (11 cycles). Any failed, timed-out or undecided proof fails, and a bounded check is reported with its depth |
 | `make mutants` | Runs the deliberate test bugs of `dv/mutants/mutants.tsv`, each on a copy of `rtl/`, against its test |
 | `make coverage` | Runs every test of `make test` in Verilator with line and branch coverage and every flop started at zero, then reports the covered points of each file in `rtl/` (in `build/coverage/`). It fails below 90%. Exclusions and their reasons are in `dv/coverage_waivers.txt`, which holds none today |
 | `make synth` | Full-size synthesis to ASAP7 with the SRAM macros: flops per slice and per block, worst paths (in `build/synth/`) |
@@ -80,7 +80,7 @@ The tools behind each step and their versions are described in
 | Worst setup slack at 400 MHz, slow corner, synthesis layout estimate | not negative | +87.6 ps | `make synth` |
 | Line coverage of the RTL | at least 90% | 99.8%, 605 of 606 points, none waived | `make coverage` |
 | Branch coverage of the RTL | at least 90% | 99.9%, 849 of 850 points, none waived | `make coverage` |
-| Formal proofs at small sizes | every one proved, none bounded or undecided | 5 of 7 proved, 2 bounded (`cb` 11 cycles, `tracker` 10 cycles), 203 s on one core | `make formal` |
+| Formal proofs at small sizes | every one proved, none bounded or undecided | 5 of 7 proved, 2 bounded (`cb` 13 cycles, `tracker` 11 cycles), 200 s on one core | `make formal` |
 | Deliberate test bugs killed | every one, at most two waived | 39 of 40 killed, 1 survived and waived (row 13, reason in `dv/mutants/waivers.txt`) | `make mutants` |
 | Message protocol model | no error | 7,814,388 states, no error | `make model` |
 | Pipeline protocol model | no error | 2,602,653 states, no error | `make model` |
@@ -96,7 +96,7 @@ again since.
 - Place and route, the equivalence check of the routed netlist and gate-level simulation have not been run, and their make targets do not exist yet.
 - Formal proofs cover the FIFO, the write-back buffer, the maintenance controller and walkers and the coalescing buffer's tag side. The MSHRs and the op pool have none.
 - The slice testbench accepted a fill read of a line that a STASH had allocated without one, planted in a copy of the tag pipeline; only the slice checker's `a_no_fill_read` reported it. The order-tracker checker watches one visit a slot at a time, so it skips a visit that takes a slot while the slot's previous visit still has beats waiting for R.
-- The formal checks of the coalescing buffer's array reads (`cb`) and of the order tracker's read order (`tracker`) are bounded to 11 and 10 cycles after reset, short of the target of full proofs, because ABC pdr was stopped unfinished after 17 and 8 minutes. The tracker check also uses only 4 of the 32 read slots, two IDs and no write bursts, and the `cb` check models the tag pipeline by its rules instead of running it.
+- The formal checks of the coalescing buffer's array reads (`cb`) and of the order tracker's read order (`tracker`) are bounded to 13 and 11 cycles after reset, short of the target of full proofs, because ABC pdr was stopped unfinished after 17 and 8 minutes. The tracker check also uses only 4 of the 32 read slots, two IDs and no write bursts, and the `cb` check models the tag pipeline by its rules instead of running it.
 - Timing is known only from the synthesis layout estimate. Its worst path (+87.6 ps) runs through the APB read multiplexer from `apb_penable` to `apb_prdata`. Before wide nets are buffered, synthesis reports -339 ps; these paths have not been shortened further.
 - No write-back entry is reserved for a maintenance op at issue. The slice cancels a CLEAN or CLEAN_INVALIDATE that finds no free entry and blocks the maintenance source, so the retire of a fully dirty bank lowers the digest rate to 0.738 a cycle while it runs (`top_perf_swap`).
 - The sketch rate beside the full stash stream (0.824 row updates a cycle per slice, `top_perf_stash`) clears its target of 0.8 by a small margin.
