@@ -13,6 +13,7 @@ module frb_atomic_unit_chk
     input logic [CB_ENTRIES-1:0]                 valid_q,
     input logic [CB_ENTRIES-1:0][ SET_W_MAX-1:0] set_q,
     input logic [CB_ENTRIES-1:0][     WAY_W-1:0] way_q,
+    input logic [CB_ENTRIES-1:0][      CB_W-1:0] rank_q,
     input logic [CB_ENTRIES-1:0]                 data_dirty_q,
     input logic [CB_ENTRIES-1:0][ SET_W_MAX-1:0] data_set_q,
     input logic [CB_ENTRIES-1:0][     WAY_W-1:0] data_way_q,
@@ -64,6 +65,19 @@ module frb_atomic_unit_chk
   assert_no_stale_read :
   assert property (@(posedge clk) disable iff (!rst_n) !stale_read);
 
+  // Every LRU rank is held by exactly one entry, so the least recently used one is unique
+  logic [CB_ENTRIES-1:0] rank_seen;
+
+  always_comb begin
+    rank_seen = '0;
+    for (int e = 0; e < CB_ENTRIES; e++) begin
+      rank_seen[rank_q[e]] = 1'b1;
+    end
+  end
+
+  assert_rank_permutation :
+  assert property (@(posedge clk) disable iff (!rst_n) rank_seen == '1);
+
   // T2 takes a free or least recently used entry, and changes one entry a cycle
   assert_take_not_touched :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -94,6 +108,7 @@ bind frb_atomic_unit frb_atomic_unit_chk u_frb_atomic_unit_chk (
     .valid_q             (valid_q),
     .set_q               (set_q),
     .way_q               (way_q),
+    .rank_q              (rank_q),
     .data_dirty_q        (data_dirty_q),
     .data_set_q          (data_set_q),
     .data_way_q          (data_way_q),
