@@ -412,8 +412,8 @@ from the neighbour's own checker.
        for a way its match shows unbuffered, and touches or frees a buffered
        one; the data stage may hold T2. Sets and ways from four values each,
        eight entries as in the design. Checker: ``frb_atomic_unit_chk``
-       (``assert_no_duplicate``) and ``frb_tag_pipe_chk``
-       (``a_cb_not_stale``)
+       (``assert_no_duplicate``, ``assert_rank_permutation``) and
+       ``frb_tag_pipe_chk`` (``a_cb_not_stale``)
    * - ``cb``
      - ``frb_atomic_unit`` with ``frb_data_array``: no array read in the
        first data-stage cycle of a line that a dirty entry holds, and no
