@@ -538,11 +538,10 @@ nobody, and bypasses the RAM when that slot is first in line.
 
 R leaves from one register. The register-file macros keep read data for the
 cycle after the read only, so a beat read from the RAM that finds the R
-register full is read again from the same row in every cycle until it moves
-on. Its slot stays allocated while it waits, so the row cannot be written by
-a new visit. The R side thus keeps one beat a cycle with one register, and
-``RREADY`` reaches the beat selection and the RAM's read enable and address
-in the same cycle.
+register full is captured in a 256-bit beat register in that cycle and sent
+from there. The R side thus keeps one beat a cycle, and ``RREADY`` reaches the
+beat selection in the same cycle. The beat is not read again from the RAM,
+because its slot may be freed and taken by a new visit while the beat waits.
 
 Write bursts take one of 16 write entries, which count their visit
 acknowledgements and send B in AW order per ID. An AtomicLoad takes a read slot
@@ -1039,8 +1038,8 @@ Flops
 The limit is 12,000 flops a slice outside the macros, read both as each slice
 instance and as the whole block divided by four. ``make synth`` reports both,
 and the per-unit figures below come from its report (``build/synth/flops.txt``)
-for the complete block. It gives 8,522 to 8,527 flops for the slice instances
-and 11,480 for the whole block divided by four, both under the limit. The
+for the complete block. It gives 8,521 to 8,526 flops for the slice instances
+and 11,608 for the whole block divided by four, both under the limit. The
 slice lines give slice 0.
 
 .. list-table::
@@ -1067,13 +1066,14 @@ slice lines give slice 0.
      - 387
    * - Write-back buffer and slice control
      - 1,650
-     - 667
+     - 666
    * - Slice total
      - 9,850
-     - 8,522
-   * - Order trackers, 2 x (32 read slots, 16 write entries, R register)
+     - 8,521
+   * - Order trackers, 2 x (32 read slots, 16 write entries, R register
+       and beat register)
      - 4,100
-     - 4,178
+     - 4,692
    * - Ingress units, 2 x (shared line image, one-entry AW, AR and W
        buffers)
      - 2,050
@@ -1093,19 +1093,19 @@ slice lines give slice 0.
      - 497
    * - Maintenance controller, queue, software registers and four walkers
      - 332
-     - 332
+     - 333
    * - Crossbar and top level
      - 50
      - 9
    * - Shared units, block total
      - 10,172
-     - 11,821
+     - 12,336
    * - Shared units, per slice
      - 2,543
-     - 2,955
+     - 3,084
    * - Slice with its share of the shared units
      - 12,393
-     - 11,480
+     - 11,608
 
 The first plan counted the sketch queues and the walkers in the slice. They
 are built in the sketch engine and the maintenance controller, so the slice's
