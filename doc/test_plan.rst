@@ -439,9 +439,9 @@ from the neighbour's own checker.
        the watched one. Reference ``frb_trk_watch_ref``, shared with
        ``frb_order_tracker_chk`` (``a_r_watched_beat``)
 
-The seven proofs took 200 s in the last run of ``make formal``, one after
-another on one core: ``cb`` 68 s, ``wbb`` 65 s, ``tracker`` 37 s,
-``cb_entries`` 15 s, ``maint_walker`` 9 s, ``maint`` 3 s and ``fifo`` 3 s.
+The seven proofs took 231 s in the last run of ``make formal``, one after
+another on one core: ``wbb`` 81 s, ``cb`` 73 s, ``tracker`` 45 s,
+``cb_entries`` 14 s, ``maint_walker`` 13 s, ``fifo`` 3 s and ``maint`` 2 s.
 ``make formal`` writes each log to ``build/formal``. Each of the first four was
 shown to fail with a one-line fault planted in a copy of ``rtl/``: a FIFO read
 pointer that wraps one entry late, a write-back entry that forgets its older
@@ -451,8 +451,9 @@ commands arrive, and a walker that skips its write-back snapshot or finishes
 with one acknowledgement open. The newer three fail in the same way on a
 T1 buffer match without the bypass of T2's take (``cb_entries``), a data
 stage that reads a pair in the cycle its displaced line is written back
-(``cb``), and a tracker that reads the other half from its slot RAM or
-lets a visit start before an older one of its ID (``tracker``).
+(``cb``), and a tracker that reads the other half from its slot RAM, lets
+a visit start before an older one of its ID, or sends a waiting beat from
+the RAM's output after the cycle its read data is valid (``tracker``).
 
 The ``cb`` and ``tracker`` proofs are bounded because ABC ``pdr`` was
 stopped unfinished, after 17 minutes on ``cb`` and 8 minutes on ``tracker``.

@@ -80,7 +80,7 @@ The tools behind each step and their versions are described in
 | Worst setup slack at 400 MHz, slow corner, synthesis layout estimate | not negative | +43.1 ps | `make synth` |
 | Line coverage of the RTL | at least 90% | 99.8%, 605 of 606 points, none waived | `make coverage` |
 | Branch coverage of the RTL | at least 90% | 99.9%, 849 of 850 points, none waived | `make coverage` |
-| Formal proofs at small sizes | every one proved, none bounded or undecided | 5 of 7 proved, 2 bounded (`cb` 13 cycles, `tracker` 11 cycles), 200 s on one core | `make formal` |
+| Formal proofs at small sizes | every one proved, none bounded or undecided | 5 of 7 proved, 2 bounded (`cb` 13 cycles, `tracker` 11 cycles), 231 s on one core | `make formal` |
 | Deliberate test bugs killed | every one, at most two waived | 39 of 40 killed, 1 survived and waived (row 13, reason in `dv/mutants/waivers.txt`) | `make mutants` |
 | Message protocol model | no error | 7,814,388 states, no error | `make model` |
 | Pipeline protocol model | no error | 2,602,653 states, no error | `make model` |
