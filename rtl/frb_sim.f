@@ -8,6 +8,7 @@ rtl/sim/fakeregfile_128x64.sv
 rtl/sim/fakeregfile_32x46.sv
 rtl/sim/fakeregfile_64x64.sv
 rtl/chk/frb_atomic_alu_chk.sv
+rtl/chk/frb_cb_hazard_ref.sv
 rtl/chk/frb_atomic_unit_chk.sv
 rtl/chk/frb_axi_ingress_chk.sv
 rtl/chk/frb_data_array_chk.sv
@@ -15,8 +16,10 @@ rtl/chk/frb_fifo_chk.sv
 rtl/chk/frb_mem_if_chk.sv
 rtl/chk/frb_mshr_chk.sv
 rtl/chk/frb_op_pool_chk.sv
+rtl/chk/frb_trk_watch_ref.sv
 rtl/chk/frb_order_tracker_chk.sv
 rtl/chk/frb_regs_chk.sv
+rtl/chk/frb_slice_chk.sv
 rtl/chk/frb_sketch_chk.sv
 rtl/chk/frb_stash_chk.sv
 rtl/chk/frb_tag_pipe_chk.sv

@@ -13,6 +13,7 @@ module frb_atomic_unit_chk
     input logic [CB_ENTRIES-1:0]                 valid_q,
     input logic [CB_ENTRIES-1:0][ SET_W_MAX-1:0] set_q,
     input logic [CB_ENTRIES-1:0][     WAY_W-1:0] way_q,
+    input logic [CB_ENTRIES-1:0][      CB_W-1:0] rank_q,
     input logic [CB_ENTRIES-1:0]                 data_dirty_q,
     input logic [CB_ENTRIES-1:0][ SET_W_MAX-1:0] data_set_q,
     input logic [CB_ENTRIES-1:0][     WAY_W-1:0] data_way_q,
@@ -41,22 +42,20 @@ module frb_atomic_unit_chk
 
   assign amo_arg = amo_arg_t'(da_cb_d2_arg);
 
-  // Find one line in two entries, and an array read of a line that a dirty entry holds
-  always_comb begin
-    duplicate  = 1'b0;
-    stale_read = 1'b0;
-    for (int e = 0; e < CB_ENTRIES; e++) begin
-      for (int f = e + 1; f < CB_ENTRIES; f++) begin
-        if (valid_q[e] && valid_q[f] && (set_q[e] == set_q[f]) && (way_q[e] == way_q[f])) begin
-          duplicate = 1'b1;
-        end
-      end
-      if (da_cb_d1_read && data_dirty_q[e] && (data_set_q[e] == da_cb_d1_set)
-          && (data_way_q[e] == da_cb_d1_way)) begin
-        stale_read = 1'b1;
-      end
-    end
-  end
+  // Hazards, by the reference shared with the formal proof
+  frb_cb_hazard_ref u_hazard_ref (
+      .valid     (valid_q),
+      .set       (set_q),
+      .way       (way_q),
+      .data_dirty(data_dirty_q),
+      .data_set  (data_set_q),
+      .data_way  (data_way_q),
+      .read      (da_cb_d1_read),
+      .read_set  (da_cb_d1_set),
+      .read_way  (da_cb_d1_way),
+      .duplicate (duplicate),
+      .stale_read(stale_read)
+  );
 
   // No line in two buffer entries
   assert_no_duplicate :
@@ -65,6 +64,19 @@ module frb_atomic_unit_chk
   // A displaced line is back in the array before any op reads it there
   assert_no_stale_read :
   assert property (@(posedge clk) disable iff (!rst_n) !stale_read);
+
+  // Every LRU rank is held by exactly one entry, so the least recently used one is unique
+  logic [CB_ENTRIES-1:0] rank_seen;
+
+  always_comb begin
+    rank_seen = '0;
+    for (int e = 0; e < CB_ENTRIES; e++) begin
+      rank_seen[rank_q[e]] = 1'b1;
+    end
+  end
+
+  assert_rank_permutation :
+  assert property (@(posedge clk) disable iff (!rst_n) rank_seen == '1);
 
   // T2 takes a free or least recently used entry, and changes one entry a cycle
   assert_take_not_touched :
@@ -96,6 +108,7 @@ bind frb_atomic_unit frb_atomic_unit_chk u_frb_atomic_unit_chk (
     .valid_q             (valid_q),
     .set_q               (set_q),
     .way_q               (way_q),
+    .rank_q              (rank_q),
     .data_dirty_q        (data_dirty_q),
     .data_set_q          (data_set_q),
     .data_way_q          (data_way_q),

@@ -54,7 +54,7 @@ make lint elab mutants formal coverage test
 | `make lint` | Verilator `-Wall` and slang on the full-size block and on the 64-set layout size |
 | `make test` | Every self-checking test in `dv/*/tests.txt` and `dv/unit/*/tests.txt`, in the simulator and then in Verilator, with assertions on and a random start state; tests in `dv/known_failures.txt` are reported as expected failures |
 | `make elab` | Synthesis reads the whole design and fails on a latch, a combinational loop, or an undriven or multiply driven net |
-| `make formal` | SymbiYosys proofs of `formal/*.sby` at small sizes: FIFO order, write-back buffer ordering and ownership, maintenance completion order, start bound and write-back drain. Any failed, timed-out or undecided proof fails |
+| `make formal` | SymbiYosys proofs of `formal/*.sby` at small sizes: FIFO order, write-back buffer ordering and ownership, maintenance completion order, start bound and write-back drain, one coalescing-buffer entry a line, and two bounded checks: no array read of a line that a dirty buffer entry holds (13 cycles) and the order tracker's per-ID read order and beat data (11 cycles). Any failed, timed-out or undecided proof fails, and a bounded check is reported with its depth |
 | `make mutants` | Runs the deliberate test bugs of `dv/mutants/mutants.tsv`, each on a copy of `rtl/`, against its test |
 | `make coverage` | Runs every test of `make test` in Verilator with line and branch coverage and every flop started at zero, then reports the covered points of each file in `rtl/` (in `build/coverage/`). It fails below 90%. Exclusions and their reasons are in `dv/coverage_waivers.txt`, which holds none today |
 | `make synth` | Full-size synthesis to ASAP7 with the SRAM macros: flops per slice and per block, worst paths (in `build/synth/`) |
@@ -84,7 +84,7 @@ The tools behind each step and their versions are described in
 | Worst setup slack at 400 MHz, slow corner, synthesis layout estimate | not negative | +43.1 ps | `make synth` |
 | Line coverage of the RTL | at least 90% | 99.8%, 605 of 606 points, none waived | `make coverage` |
 | Branch coverage of the RTL | at least 90% | 99.9%, 849 of 850 points, none waived | `make coverage` |
-| Formal proofs at small sizes | every one proved, none bounded or undecided | 4 of 4 proved, 81 s on one core | `make formal` |
+| Formal proofs at small sizes | every one proved, none bounded or undecided | 5 of 7 proved, 2 bounded (`cb` 13 cycles, `tracker` 11 cycles), 231 s on one core | `make formal` |
 | Deliberate test bugs killed | every one, at most two waived | 39 of 40 killed, 1 survived and waived (row 13, reason in `dv/mutants/waivers.txt`) | `make mutants` |
 | Message protocol model | no error | 7,814,388 states, no error | `make model` |
 | Pipeline protocol model | no error | 2,602,653 states, no error | `make model` |
@@ -101,7 +101,9 @@ again since.
 - On the synthesized netlist started from unknown values, `s0_axi_bresp`, `s0_axi_rresp`, `s0_axi_rlast`, the same three of `s1_axi` and `m_axi_wlast` are unknown in reset and after it, until the order tracker's R register, its B queue entry or the memory interface's W register that drives them is first written, because none of these is reset (`gls_reset_known`, listed in `dv/known_failures.txt`). The AXI rules let a receiver ignore them while VALID is low. With these seven outputs gated by their VALID in a copy of `rtl/frb_top.sv`, the same run found every checked output known.
 - A probe with macro models whose read data is unknown on a cycle after one without a read (kept outside the repository) fails `top_mix_short` at cycle 1,060, in an RTL run from unknown values and on the netlist alike: the handshake outputs of `s1_axi`, then of `s0_axi` and `m_axi`, become unknown. A probe bound into the tag pipeline of the RTL run found the first use of unknown data in slice 2 at cycle 1,058, in an op whose line address was unknown. Reading the RTL points to the op pool, which reads an op's header from its header RAM as the op enters T0 and offers the RAM output until the tag pipeline takes the op, so an op that waits in T0 is offered with a header that only a held RAM output keeps. The tag pipeline's T1 stage, which holds across a stall and uses the tag and PLRU RAM outputs again when the stall ends, relies on held read data in the same way. With the present models, which hold read data, the same RTL run from unknown values passes.
 - Gate-level simulation runs the synthesized netlist without delays or timing checks. It relies on the simulator taking the macro models' inputs from before the clock edge, although the cell flops change their outputs in the same time step (see `tools/README.rst`). The routed netlist has not been simulated.
-- Formal proofs cover the FIFO, the write-back buffer and the maintenance controller and walkers only; the MSHRs, op pool, order tracker and atomic unit have none.
+- Formal proofs cover the FIFO, the write-back buffer, the maintenance controller and walkers and the coalescing buffer's tag side. The MSHRs and the op pool have none.
+- The slice testbench accepted a fill read of a line that a STASH had allocated without one, planted in a copy of the tag pipeline; only the slice checker's `a_no_fill_read` reported it. The order-tracker checker watches one visit a slot at a time, so it skips a visit that takes a slot while the slot's previous visit still has beats waiting for R.
+- The formal checks of the coalescing buffer's array reads (`cb`) and of the order tracker's read order (`tracker`) are bounded to 13 and 11 cycles after reset, short of the target of full proofs, because ABC pdr was stopped unfinished after 17 and 8 minutes. The tracker check also uses only 4 of the 32 read slots, two IDs and no write bursts, and the `cb` check models the tag pipeline by its rules instead of running it.
 - Timing is known only from the synthesis layout estimate. Its worst path (+43.1 ps) runs through the APB read multiplexer, from the stash engine's `STASH_CONS` register to `apb_prdata`. Before wide nets are buffered, synthesis reports -405 ps; these paths have not been shortened further.
 - No write-back entry is reserved for a maintenance op at issue. The slice cancels a CLEAN or CLEAN_INVALIDATE that finds no free entry and blocks the maintenance source, so the retire of a fully dirty bank lowers the digest rate to 0.738 a cycle while it runs (`top_perf_swap`).
 - The sketch rate beside the full stash stream (0.824 row updates a cycle per slice, `top_perf_stash`) clears its target of 0.8 by a small margin.
