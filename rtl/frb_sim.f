@@ -22,5 +22,6 @@ rtl/chk/frb_stash_chk.sv
 rtl/chk/frb_tag_pipe_chk.sv
 rtl/chk/frb_top_chk.sv
 rtl/chk/frb_wbb_chk.sv
+rtl/chk/frb_slice_chk.sv
 rtl/chk/frb_maint_order_ref.sv
 rtl/chk/frb_maint_chk.sv

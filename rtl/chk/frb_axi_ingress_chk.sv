@@ -184,6 +184,43 @@ module frb_axi_ingress_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     skid_w_pop |-> (skid_w_last == burst_last_beat));
 
+  // cover points
+
+  localparam int AHEAD_W = 8;
+
+  logic                             visit_open_q;
+  logic        [        LA_W-1:0]   visit_first_la_q;
+  logic signed [     AHEAD_W-1:0]   aw_lead_q;
+  logic                             aw_fire;
+  logic                             w_fire;
+
+  assign aw_fire = axi_ing_aw_valid && ing_axi_aw_ready;
+  assign w_fire  = axi_ing_w_valid && ing_axi_w_ready;
+
+  // Track the first line of each read burst, and AW bursts not yet closed by WLAST
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      visit_open_q     <= 1'b0;
+      visit_first_la_q <= '0;
+      aw_lead_q        <= '0;
+    end else begin
+      if (visit_take) begin
+        visit_open_q <= !visit.last;
+        if (!visit_open_q) begin
+          visit_first_la_q <= visit_la;
+        end
+      end
+      aw_lead_q <= aw_lead_q + AHEAD_W'(aw_fire) - AHEAD_W'(w_fire && axi_ing_w.last);
+    end
+  end
+
+  c_wrap_revisit :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    visit_take && visit_open_q && (visit.burst == BURST_WRAP) && (visit_la == visit_first_la_q));
+
+  c_w_before_aw :
+  cover property (@(posedge clk) disable iff (!rst_n) w_fire && !aw_fire && (aw_lead_q <= 0));
+
 endmodule
 
 bind frb_axi_ingress frb_axi_ingress_chk u_chk (

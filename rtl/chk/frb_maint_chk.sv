@@ -45,7 +45,8 @@ module frb_maint_chk
     input logic                                      sw_scope_q,
     input logic       [     PART_W-1:0]              sw_part_q,
     input logic       [       LA_W-1:0]              sw_start_q,
-    input logic       [       LA_W-1:0]              sw_end_q
+    input logic       [       LA_W-1:0]              sw_end_q,
+    input maint_cmd_t                                load_cmd
 );
 
   localparam int CNT_W = 8;
@@ -263,6 +264,41 @@ module frb_maint_chk
   c_sw_done :
   cover property (@(posedge clk) disable iff (!rst_n) mnt_regs_done);
 
+  // cover points
+
+  // Each op by line range and by partition, counted when the command loads
+  c_maint_clean_by_range :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    load && (load_cmd.op == MNT_CLEAN) && load_cmd.by_range);
+
+  c_maint_clean_by_partition :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    load && (load_cmd.op == MNT_CLEAN) && !load_cmd.by_range);
+
+  c_maint_invalidate_by_range :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    load && (load_cmd.op == MNT_INVAL) && load_cmd.by_range);
+
+  c_maint_invalidate_by_partition :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    load && (load_cmd.op == MNT_INVAL) && !load_cmd.by_range);
+
+  c_maint_clean_invalidate_by_range :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    load && (load_cmd.op == MNT_CLEAN_INVAL) && load_cmd.by_range);
+
+  c_maint_clean_invalidate_by_partition :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    load && (load_cmd.op == MNT_CLEAN_INVAL) && !load_cmd.by_range);
+
+  c_maint_zero_by_range :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    load && (load_cmd.op == MNT_ZERO) && load_cmd.by_range);
+
+  c_maint_zero_by_partition :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    load && (load_cmd.op == MNT_ZERO) && !load_cmd.by_range);
+
 endmodule
 
 bind frb_maint frb_maint_chk u_frb_maint_chk (
@@ -299,5 +335,6 @@ bind frb_maint frb_maint_chk u_frb_maint_chk (
     .sw_scope_q        (sw_scope_q),
     .sw_part_q         (sw_part_q),
     .sw_start_q        (sw_start_q),
-    .sw_end_q          (sw_end_q)
+    .sw_end_q          (sw_end_q),
+    .load_cmd          (src_cmd)
 );

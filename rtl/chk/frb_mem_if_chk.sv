@@ -162,6 +162,26 @@ maxi_a_t
       mif_slc_w_ready[slice] |-> slc_mif_w_valid[slice]);
   end
 
+  // cover points
+
+  logic                r_open_q;
+  logic [MEM_ID_W-1:0] r_id_q;
+
+  // Remember the burst of the last beat and whether it ended
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      r_open_q <= 1'b0;
+      r_id_q   <= '0;
+    end else if (r_fire) begin
+      r_open_q <= !axi_mif_r.last;
+      r_id_q   <= axi_mif_r.id;
+    end
+  end
+
+  c_mem_r_interleaved :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    r_fire && r_open_q && (axi_mif_r.id != r_id_q));
+
 endmodule
 
 bind frb_mem_if frb_mem_if_chk u_frb_mem_if_chk (

@@ -32,7 +32,9 @@ module frb_regs_chk
     input part_mode_t [ NUM_PARTS-1:0]               regs_slc_part_mode,
     input logic       [     IRQ_W-1:0]               irq_status_q,
     input logic       [     IRQ_W-1:0]               irq_enable_q,
-    input logic                                      irq
+    input logic                                      irq,
+    input logic       [     IRQ_W-1:0]               irq_set,
+    input logic       [     IRQ_W-1:0]               irq_clear
 );
 
   logic     access;
@@ -158,6 +160,11 @@ module frb_regs_chk
   a_irq_level :
   assert property (@(posedge clk) disable iff (!rst_n) irq == |(irq_status_q & irq_enable_q));
 
+  // cover points
+
+  c_irq_event_meets_clear :
+  cover property (@(posedge clk) disable iff (!rst_n) (irq_set & irq_clear) != '0);
+
 endmodule
 
 bind frb_regs frb_regs_chk u_frb_regs_chk (
@@ -187,5 +194,7 @@ bind frb_regs frb_regs_chk u_frb_regs_chk (
     .regs_slc_part_mode  (regs_slc_part_mode),
     .irq_status_q        (irq_status_q),
     .irq_enable_q        (irq_enable_q),
-    .irq                 (irq)
+    .irq                 (irq),
+    .irq_set             (irq_set),
+    .irq_clear           (irq_clear)
 );

@@ -28,11 +28,15 @@ module frb_sketch_chk
     input logic                             hash_valid_q,
     input logic       [NUM_SLICES-1:0]      queue_push_ready,
     input logic                             pipe_slot_swap_wait,
-    input logic       [           1:0][2:0] slot_state
+    input logic       [           1:0][2:0] slot_state,
+    input logic                             digest_late
 );
 
+  localparam logic [2:0] ST_IDLE = 3'd0;
   localparam logic [2:0] ST_CLEARING = 3'd1;
+  localparam logic [2:0] ST_READY = 3'd2;
   localparam logic [2:0] ST_ACTIVE = 3'd3;
+  localparam logic [2:0] ST_RETIRING = 3'd4;
   localparam int MARKER_CNT_W = 3;
 
   logic [           1:0]                        mnt_busy_q;
@@ -40,6 +44,13 @@ module frb_sketch_chk
   logic [NUM_SLICES-1:0][1:0]                   closed_q;
   logic [           1:0]                        mnt_fire;
   logic [NUM_SLICES-1:0]                        req_fire;
+  logic [           1:0][2:0]                   last_state_q;
+  logic [           1:0]                        step_idle_clearing;
+  logic [           1:0]                        step_clearing_ready;
+  logic [           1:0]                        step_ready_active;
+  logic [           1:0]                        step_active_retiring;
+  logic [           1:0]                        step_retiring_idle;
+  logic [           1:0]                        in_state_clearing;
 
   assign mnt_fire = skt_mnt_cmd_valid & mnt_skt_cmd_ready;
   assign req_fire = skt_slc_req_valid & slc_skt_req_ready;
@@ -156,6 +167,84 @@ module frb_sketch_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     regs_skt_acc_valid && skt_regs_acc_err && !acc_write |-> skt_regs_acc_rdata == '0);
 
+  // cover points
+
+  // Remember each slot's state of the last cycle
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_state_q <= {2{ST_IDLE}};
+    end else begin
+      last_state_q <= slot_state;
+    end
+  end
+
+  // Decode the steps of each slot
+  always_comb begin
+    for (int slot = 0; slot < 2; slot++) begin
+      step_idle_clearing[slot] = (last_state_q[slot] == ST_IDLE) &&
+          (slot_state[slot] == ST_CLEARING);
+      step_clearing_ready[slot] = (last_state_q[slot] == ST_CLEARING) &&
+          (slot_state[slot] == ST_READY);
+      step_ready_active[slot] = (last_state_q[slot] == ST_READY) &&
+          (slot_state[slot] == ST_ACTIVE);
+      step_active_retiring[slot] = (last_state_q[slot] == ST_ACTIVE) &&
+          (slot_state[slot] == ST_RETIRING);
+      step_retiring_idle[slot] = (last_state_q[slot] == ST_RETIRING) &&
+          (slot_state[slot] == ST_IDLE);
+      in_state_clearing[slot] = (slot_state[slot] == ST_CLEARING);
+    end
+  end
+
+  c_slot_idle :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    (slot_state[0] == ST_IDLE) || (slot_state[1] == ST_IDLE));
+
+  c_slot_clearing :
+  cover property (@(posedge clk) disable iff (!rst_n) in_state_clearing != '0);
+
+  c_slot_ready :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    (slot_state[0] == ST_READY) || (slot_state[1] == ST_READY));
+
+  c_slot_active :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    (slot_state[0] == ST_ACTIVE) || (slot_state[1] == ST_ACTIVE));
+
+  c_slot_retiring :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    (slot_state[0] == ST_RETIRING) || (slot_state[1] == ST_RETIRING));
+
+  c_slot_arm :
+  cover property (@(posedge clk) disable iff (!rst_n) step_idle_clearing != '0);
+
+  c_slot_cleared :
+  cover property (@(posedge clk) disable iff (!rst_n) step_clearing_ready != '0);
+
+  c_slot_swap :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    (step_ready_active != '0) && (step_active_retiring != '0));
+
+  c_slot_first_swap :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    (step_ready_active != '0) && (step_active_retiring == '0));
+
+  c_slot_retire_cmd :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    (step_active_retiring != '0) && (step_ready_active == '0));
+
+  c_slot_retired :
+  cover property (@(posedge clk) disable iff (!rst_n) step_retiring_idle != '0);
+
+  c_swap_held :
+  cover property (@(posedge clk) disable iff (!rst_n) pipe_slot_swap_wait);
+
+  c_swap_while_clearing :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    pipe_slot_swap_wait && (in_state_clearing != '0));
+
+  c_late_digest_dropped :
+  cover property (@(posedge clk) disable iff (!rst_n) digest_late);
+
 endmodule
 
 bind frb_sketch frb_sketch_chk u_frb_sketch_chk (
@@ -181,5 +270,6 @@ bind frb_sketch frb_sketch_chk u_frb_sketch_chk (
     .hash_valid_q       (hash_valid_q),
     .queue_push_ready   (queue_push_ready),
     .pipe_slot_swap_wait(pipe_slot_swap_wait),
-    .slot_state         (u_slots.state_q)
+    .slot_state         (u_slots.state_q),
+    .digest_late        (in_valid_q && slot_pipe_enable && in_delta[EPOCH_W-1])
 );

@@ -34,16 +34,22 @@ module frb_stash_chk
     input logic       [          15:0]      issued_q,
     input logic       [           3:0]      size_q,
     input logic       [          15:0][1:0] ack_q,
-    input logic       [           4:0]      in_flight
+    input logic       [           4:0]      in_flight,
+    input logic                             stream_accept,
+    input logic                             record_start,
+    input logic       [           2:0]      record_beat
 );
 
   localparam int TRACK = 16;
+  localparam int BEATS = 4;
 
   logic                  flit_fire;
   logic [TRACK-1:0][1:0] ack_in;
 
   logic [     15:0]      ring_used;
   logic [     15:0]      prod_used;
+  logic [     15:0]      ring_records;
+  logic                  ring_taking;
 
   assign flit_fire = stash_xbar_req_valid && xbar_stash_req_ready;
   assign ring_used = issued_q - cons_q;
@@ -181,6 +187,28 @@ module frb_stash_chk
       stash_tlast
   )));
 
+  // cover points
+
+  assign ring_records = 16'd1 << size_q;
+  assign ring_taking = ring_en_q && !zero_wait_q;
+
+  c_stash_full_drop :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    record_start && ring_taking && (ring_used == ring_records));
+
+  c_stash_ring_wrap :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    record_start && ring_taking && (ring_used != ring_records) && (issued_q != '0) &&
+      ((issued_q & (ring_records - 1'b1)) == '0));
+
+  c_stash_short_record :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    stream_accept && stash_tlast && (record_beat < 3'(BEATS - 1)));
+
+  c_stash_long_record :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    stream_accept && (record_beat == 3'(BEATS)));
+
 endmodule
 
 bind frb_stash frb_stash_chk u_frb_stash_chk (
@@ -212,5 +240,8 @@ bind frb_stash frb_stash_chk u_frb_stash_chk (
     .issued_q                 (issued_q),
     .size_q                   (size_q),
     .ack_q                    (ack_q),
-    .in_flight                (in_flight)
+    .in_flight                (in_flight),
+    .stream_accept            (accept),
+    .record_start             (start),
+    .record_beat              (beat)
 );

@@ -170,6 +170,44 @@ module frb_top_chk
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(irq))
   else $error("irq unknown");
 
+  // cover points
+
+  localparam int NUM_IDS = 1 << AXI_ID_W;
+
+  logic [NUM_PORTS-1:0][NUM_IDS-1:0] r_okay_q;
+  logic [NUM_PORTS-1:0][NUM_IDS-1:0] r_error_q;
+  logic [NUM_PORTS-1:0]              r_fire;
+  logic [NUM_PORTS-1:0]              r_error;
+  logic [NUM_PORTS-1:0]              r_mixed;
+
+  // Collect the responses of each open read burst per port and ID
+  always_comb begin
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      r_fire[port]  = rvalid[port] && rready[port];
+      r_error[port] = rresp[port][1];
+      r_mixed[port] = r_fire[port] && rlast[port] &&
+          (r_okay_q[port][rid[port]] || !r_error[port]) &&
+          (r_error_q[port][rid[port]] || r_error[port]);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      r_okay_q  <= '0;
+      r_error_q <= '0;
+    end else begin
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        if (r_fire[port]) begin
+          r_okay_q[port][rid[port]]  <= !rlast[port] && (r_okay_q[port][rid[port]] || !r_error[port]);
+          r_error_q[port][rid[port]] <= !rlast[port] && (r_error_q[port][rid[port]] || r_error[port]);
+        end
+      end
+    end
+  end
+
+  c_read_burst_mixed_resp :
+  cover property (@(posedge clk) disable iff (!rst_n) r_mixed != '0);
+
 endmodule
 
 bind frb_top frb_top_chk u_frb_top_chk (
