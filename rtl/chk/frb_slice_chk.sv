@@ -5,7 +5,12 @@
 
 module frb_slice_chk
   import frb_pkg::*;
-(
+#(
+    parameter  int SETS    = SETS_FULL,
+    localparam int SET_W   = $clog2(SETS),
+    localparam int TAG_W   = LA_W - SLICE_W - SET_W,
+    localparam int ENTRY_W = TAG_W + 2 + PART_W
+) (
     /* verilator lint_off UNUSEDSIGNAL */
     // Only the fields under cover are read
     input logic                                     clk,
@@ -30,6 +35,7 @@ module frb_slice_chk
     input logic            [    NUM_WAYS-1:0]       t2_pend_ways,
     input logic            [   NUM_MSHRS-1:0]       t2_line_match,
     input logic            [       WAY_W-1:0]       t2_hit_way,
+    input logic            [NUM_WAYS*ENTRY_W-1:0]   t2_set,
     input logic            [       WAY_W-1:0]       t2_maint_way,
     input logic                                     t2_maint_buffered,
     input logic            [             1:0]       t2_maint_state,
@@ -75,6 +81,8 @@ module frb_slice_chk
   localparam int AGE_W = 4;
 
   logic                                  t2_update;
+  logic        [    NUM_WAYS-1:0][ENTRY_W-1:0] t2_entries;
+  logic        [      PART_W-1:0]        t2_hit_owner;
   logic                                  t2_park_only;
   logic                                  t2_alloc;
   /* verilator lint_off UNUSEDSIGNAL */  // only a few fields of each argument are read
@@ -85,7 +93,7 @@ module frb_slice_chk
   part_mode_t                            alu_mode;
   logic                                  amo_valid;
   logic                                  add_valid;
-  logic                                  issue_en_q;
+  logic        [             1:0]        issue_en_q;
   logic                                  ran_q;
   logic                                  ops_open_q;
   logic        [   NUM_MSHRS-1:0][NUM_SRC-1:0] write_parked_q;
@@ -106,6 +114,8 @@ module frb_slice_chk
   logic        [  NUM_LANE_W-1:0][7:0]   lane_counting;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  assign t2_entries = t2_set;
+  assign t2_hit_owner = t2_entries[t2_hit_way][PART_W-1:0];
   assign t2_update = (t2_hdr.kind == OP_ATOMIC) || (t2_hdr.kind == OP_SKETCH);
   assign t2_park_only = t2_fire && (t2_outcome == OUT_PARK);
   assign t2_alloc = t2_fire && (t2_outcome == OUT_ALLOC);
@@ -137,7 +147,7 @@ module frb_slice_chk
   // Track parked writes, started fills, open write-backs and recent lines
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      issue_en_q     <= 1'b0;
+      issue_en_q     <= '0;
       fill_open_q    <= 1'b0;
       fill_id_q      <= '0;
       write_parked_q <= '0;
@@ -146,7 +156,7 @@ module frb_slice_chk
       read_age_q     <= '0;
       stash_age_q    <= '0;
     end else begin
-      issue_en_q <= top_slc_issue_en;
+      issue_en_q <= {issue_en_q[0], top_slc_issue_en};
 
       if (tp_mshr_t2_alloc_valid) begin
         write_parked_q[tp_mshr_t2_alloc_id] <= '0;
@@ -302,7 +312,8 @@ module frb_slice_chk
 
   c_hit_outside_mask :
   cover property (@(posedge clk) disable iff (!rst_n)
-    t2_fire && (t2_outcome == OUT_HIT) && !t2_replay && !t2_mask[t2_hit_way]);
+    t2_fire && (t2_outcome == OUT_HIT) && !t2_replay && !t2_mask[t2_hit_way] &&
+      (t2_hit_owner == t2_hdr.part));
 
   c_empty_mask_miss :
   cover property (@(posedge clk) disable iff (!rst_n) t2_fire && (t2_outcome == OUT_ERROR));
@@ -315,9 +326,11 @@ module frb_slice_chk
   c_reset_ops_open :
   cover property (@(posedge clk) !rst_n && ran_q && ops_open_q);
 
+  // Grants are registered, so a flit offered in the first cycle of issue is
+  // taken in the second at the earliest
   c_first_cycle_transfer :
   cover property (@(posedge clk) disable iff (!rst_n)
-    top_slc_issue_en && !issue_en_q && ((xbar_slc_req_valid & slc_xbar_req_ready) != '0));
+    top_slc_issue_en && (issue_en_q == 2'b01) && ((xbar_slc_req_valid & slc_xbar_req_ready) != '0));
 
   // Atomic ops at every lane width and add mode
   c_amo_add_lane8_wrap :
@@ -509,7 +522,9 @@ module frb_slice_chk
 
 endmodule
 
-bind frb_slice frb_slice_chk u_frb_slice_chk (
+bind frb_slice frb_slice_chk #(
+    .SETS(SETS)
+) u_frb_slice_chk (
     .clk                   (clk),
     .rst_n                 (rst_n),
     .xbar_slc_req_valid    (xbar_slc_req_valid),
@@ -532,6 +547,7 @@ bind frb_slice frb_slice_chk u_frb_slice_chk (
     .t2_pend_ways          (u_tag_pipe.pend_ways),
     .t2_line_match         (u_tag_pipe.t2_line_match_q),
     .t2_hit_way            (u_tag_pipe.hit_way),
+    .t2_set                (u_tag_pipe.t2_set_q),
     .t2_maint_way          (u_tag_pipe.maint_way),
     .t2_maint_buffered     (u_tag_pipe.maint_buffered),
     .t2_maint_state        (u_tag_pipe.maint_entry.state),
