@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-# RTL line and branch coverage
+# RTL line, branch and functional coverage
 
 import collections
 import glob
@@ -11,6 +11,9 @@ import sys
 LIMIT = 90.0
 KNOWN = "dv/known_failures.txt"
 WAIVERS = "dv/coverage_waivers.txt"
+CHECKERS = "rtl/chk"
+PLAN = "doc/test_plan.rst"
+POINT_NAME = re.compile(r"c_\w+$")
 
 
 def fail(message):
@@ -63,7 +66,7 @@ for path in test_lists:
     lists.append(copy)
 
 # Build with coverage and run every test
-env = dict(os.environ, VLT_EXTRA="--coverage-line")
+env = dict(os.environ, VLT_EXTRA="--coverage-line --coverage-user")
 run(["dv/run_tests.sh", "--no-sim", "--verilator", "--out", os.path.join(out, "run"),
      "--jobs", jobs, "--known", KNOWN] + lists, env=env)
 
@@ -96,19 +99,54 @@ with open(WAIVERS) as source:
             fail(f"{WAIVERS}:{number} cannot be read")
         waived[match[1]].append([int(match[2]), int(match[3] or match[2]), 0])
 
+# Read a coverage database: every line is a comment or one point
+def read_points(path):
+    points = []
+    with open(path) as source:
+        for number, line in enumerate(source, 1):
+            text = line.rstrip("\n")
+            if not text.strip() or text.startswith("#"):
+                continue
+            match = re.match(r"C '(.*)' (\d+)$", text)
+            if not match:
+                fail(f"cannot parse {path}:{number}: {text.strip()}")
+            try:
+                point = dict(item.split("\x02", 1) for item in match[1].split("\x01")[1:])
+            except ValueError:
+                fail(f"cannot parse {path}:{number}: {text.strip()}")
+            if not {"f", "l", "t"} <= point.keys():
+                fail(f"{path}:{number} lacks a file, line or type")
+            points.append((point, int(match[2])))
+    return points
+
+
+# Name a cover property by its checker module and label. Verilator writes one
+# as type user, with page v_user/MODULE and the statement label in field o;
+# generate-loop copies and instances share one line of the merged database.
+def cover_name(point, path):
+    page = point.get("page", "")
+    label = point.get("o", "")
+    if not page.startswith("v_user/") or not POINT_NAME.match(label):
+        fail(f"{path}: cover at {point['f']}:{point['l']} has no c_ label ({label!r})")
+    # Verilator names a parameterized copy of a module with a suffix after "__"
+    return re.sub(r"__.*$", "", page[len("v_user/"):]), label
+
+
 # Sum every point over its instances
 counts = collections.Counter()
-with open(merged) as source:
-    for line in source:
-        match = re.match(r"C '(.*)' (\d+)$", line.strip())
-        if not match:
-            if line.startswith("C "):
-                fail(f"cannot parse {merged}: {line.strip()}")
-            continue
-        point = dict(item.split("\x02", 1) for item in match[1].split("\x01")[1:])
-        if os.path.dirname(point["f"]) == "rtl" and point["t"] in ("line", "branch"):
-            key = (point["f"], int(point["l"]), point["n"], point["t"], point.get("o", ""))
-            counts[key] += int(match[2])
+covers = collections.Counter()
+for point, count in read_points(merged):
+    kind = point["t"]
+    if kind == "user":
+        if os.path.dirname(point["f"]) != CHECKERS:
+            fail(f"cover point outside {CHECKERS}: {point['f']}:{point['l']}")
+        covers[cover_name(point, merged)] += count
+    elif kind in ("line", "branch"):
+        if os.path.dirname(point["f"]) == "rtl":
+            key = (point["f"], int(point["l"]), point["n"], kind, point.get("o", ""))
+            counts[key] += count
+    else:
+        fail(f"{merged}: unknown point type {kind!r} at {point['f']}:{point['l']}")
 
 # Count per file, leaving out waived points
 sources = sorted(glob.glob("rtl/*.sv"))
@@ -151,8 +189,75 @@ with open(os.path.join(out, "report.txt"), "w") as target:
 with open(os.path.join(out, "uncovered.txt"), "w") as target:
     target.write("\n".join(uncovered) + "\n")
 print(f"coverage: {len(uncovered)} points not covered, listed in {out}/uncovered.txt")
+
+# List the cover points of the checkers: label, then cover property
+declared = {}
+for path in sorted(glob.glob(os.path.join(CHECKERS, "*.sv"))):
+    text = open(path).read()
+    for match in re.finditer(r"^\s*(c_\w+)\s*:\s*cover\s+property\b", text, re.M):
+        module = re.findall(r"^module\s+(\w+)", text[:match.start()], re.M)
+        if not module:
+            fail(f"{path}: cover {match[1]} outside a module")
+        if match[1] in declared:
+            fail(f"cover point {match[1]} is declared twice")
+        declared[match[1]] = module[-1]
+    labelled = re.findall(r"\bc_\w+\s*:\s*cover\s+property\b", text)
+    if len(re.findall(r"\bcover\s+property\b", text)) != len(labelled):
+        fail(f"{path} holds a cover property without a c_ label")
+if not declared:
+    fail(f"no cover points found in {CHECKERS}")
+
+# Every declared point is in the plan, and the plan names no other
+with open(PLAN) as source:
+    planned = set(re.findall(r"``(c_\w+)``", source.read()))
+for name in sorted(set(declared) - planned):
+    fail(f"cover point {name} is not named in {PLAN}")
+for name in sorted(planned - set(declared)):
+    fail(f"{PLAN} names cover point {name}, which no checker declares")
+
+# Every declared point is in the database, and the database holds no other
+for module, name in sorted(covers):
+    if declared.get(name) != module:
+        fail(f"{merged} holds cover {module}.{name}, which no checker declares")
+missing = [name for name in sorted(declared) if (declared[name], name) not in covers]
+for name in missing:
+    fail(f"cover point {declared[name]}.{name} is not in {merged}")
+
+# Name the tests that hit each point
+hit_by = collections.defaultdict(list)
+for path in sorted(files):
+    test = os.path.basename(path)[:-len(".dat")]
+    for point, count in read_points(path):
+        if point["t"] == "user" and count:
+            hit_by[cover_name(point, path)[1]].append(test)
+
+# Report every point with its hits
+lines = [f"{'Point':40} {'Module':22} {'Hits':>10} {'Tests':>6}  First tests"]
+missed = []
+for name in sorted(declared):
+    count = covers[(declared[name], name)]
+    tests = hit_by.get(name, [])
+    lines.append(f"{name:40} {declared[name]:22} {count:10} {len(tests):6}  {' '.join(tests[:4])}")
+    if not count:
+        missed.append(name)
+report = "\n".join(lines) + "\n"
+print(report, end="")
+with open(os.path.join(out, "points.txt"), "w") as target:
+    target.write(report)
+with open(os.path.join(out, "point_tests.txt"), "w") as target:
+    for name in sorted(declared):
+        target.write(f"{name} {' '.join(hit_by.get(name, []))}\n")
+print(f"coverage: {len(declared) - len(missed)} of {len(declared)} cover points hit, "
+      f"listed in {out}/points.txt")
+
+failed = False
 for kind in total:
     hit, points = total[kind]
     if not points or 100.0 * hit / points < LIMIT:
-        fail(f"{kind} coverage is below {LIMIT:.0f}%")
+        print(f"coverage: FAILED: {kind} coverage is below {LIMIT:.0f}%")
+        failed = True
+for name in missed:
+    print(f"coverage: FAILED: cover point {name} was never hit")
+if failed or missed:
+    sys.exit(1)
 print("coverage passed")
