@@ -856,88 +856,281 @@ P6 and P10 gave no error in the models and have no directed test.
 Cover points
 ============
 
-The plan is met when each event below has been seen at least once. No
-functional coverage is collected yet, so each event is produced by the named
-test. The last column says whether the test confirms that the event happened
-or only sets it up.
+Each event below is a named ``cover property`` in a bound checker of
+``rtl/chk``. Events that span the units of a slice are in
+``frb_slice_chk``, which is bound to every slice. ``make coverage`` builds
+every test with Verilator's user coverage, sums each point's hits over its
+instances and tests in the merged database, and prints every point with its
+hits. The target fails when a point was never hit, when a checker declares a
+point that the database lacks or that this section does not name, when the
+database holds a point that no checker declares, and on any database line
+that it cannot read. Every ``cover property`` must carry a ``c_`` label.
+The plan is met when every point is hit.
+
+The last column names up to three of the tests that hit the point in the last
+``make coverage`` run, directed tests first. The full list is written to
+``build/coverage/point_tests.txt`` and the hits to
+``build/coverage/points.txt``. The same covers are compiled in the simulator
+with every test, which does not count them.
+
+The last ``make coverage`` run hit all 94 points. Line coverage of the RTL
+was 100% (605 of 605 points) and branch coverage 100% (848 of 848 points).
+Three points on two lines are waived in ``dv/coverage_waivers.txt``, with
+their reasons: both arms of the MSHR list-read guard, whose else arm needs a
+pool index that the op pool never issues, and the default arm of the stash
+engine's register decode, which no 3-bit word select can reach.
+
+Some points stand for their event through a condition that the checker can
+see. ``c_first_cycle_transfer`` counts a flit taken at the first grant after
+the walk, one cycle after issue is enabled, because grants are registered.
+``c_stash_meets_read`` counts a STASH and a core read of one line passing T2
+of one slice within eight cycles of each other, and does not itself see the
+ring wrap. ``c_swap_while_clearing`` counts a swap held while the slot it
+waits for is still CLEARING after its ARM. ``c_reset_ops_open`` is counted
+per slice, so the reset of ``ports_reset``, which has no slice, is not in it.
+
+Main path
+---------
 
 .. list-table::
    :header-rows: 1
-   :widths: 36 26 38
+   :widths: 40 28 32
 
    * - Event
-     - Produced by
-     - Confirmed
-   * - A WRAP burst that revisits a line
-     - ``ports_directed``, ``top_wrap_revisit``
-     - Yes in ``ports_directed``, where the flits must match the visits A, B,
-       A. Set up in ``top_wrap_revisit``.
+     - Point
+     - Tests that hit it
+   * - A WRAP read burst that revisits its first line
+     - ``c_wrap_revisit``
+     - ``top_reset_mid_1``, ``ports_directed``, ``top_wrap_revisit`` and 38 more
    * - A read merged into a pending fill
-     - ``slice_pm_p9``, ``slice_parked_writes``
-     - Yes, one fill for all ops of the line
+     - ``c_read_merged``
+     - ``slice_pm_p9``, ``slice_parked_writes``, ``slice_fill_err`` and 50 more
    * - Two writes of one source parked on one fill
-     - ``slice_parked_writes``
-     - Yes, by the read after both writes
-   * - A cancel with source blocking
-     - ``slice_pm_p3``, ``op_pool_holds``
-     - Yes. ``slice_pm_p3`` sees the blocked hit wait, and ``tb_op_pool``
-       fails when no cancel reaches T2.
-   * - A write-back entry freed in the cycle of a cancel
-     - ``slice_pm_p12``
-     - Set up by sweeping the release over 12 cycles, not confirmed
-   * - An op reaching T2 just after the last replay
-     - ``slice_pm_p2``, ``slice_pm_p5``
-     - Set up by sweeping the offset, not confirmed
-   * - A failed fill with parked ops
-     - ``slice_fill_err``, ``top_mem_read_error``
-     - Yes, four parked ops answer SLVERR
+     - ``c_two_writes_parked``
+     - ``slice_parked_writes``, ``top_reset_mid_1``, ``top_wrap_revisit`` and 39 more
+   * - A cancel that drops younger ops of its source in T0 or T1
+     - ``c_cancel_drops_younger``
+     - ``slice_pm_p3``, ``slice_mshr_full``, ``slice_wbb_full`` and 52 more
+   * - A write-back entry freed in the cycle of a cancel for want of one
+     - ``c_wbb_free_at_cancel``
+     - ``slice_pm_p12``, ``slice_reset_mid``, ``slice_cb_random_press`` and 13 more
+   * - An op reaching T2 with a line match on an MSHR freed by its last replay
+     - ``c_t2_after_last_replay``
+     - ``slice_pm_p2``, ``top_reset_mid_1``, ``top_amo_evict`` and 30 more
+   * - A failed fill with parked ops, replayed with SLVERR
+     - ``c_fill_err_parked``
+     - ``slice_fill_err``, ``top_irq_meet``, ``slice_cb_fill_err`` and 10 more
    * - A failed write-back
-     - ``slice_wb_err``, ``top_mem_write_error``
-     - Yes, by the error counters
-   * - A write-back whose same-line predecessor is still waiting
-     - ``slice_wb_order``
-     - Set up by holding the first B across the second eviction. The
-       read-back checks the order.
+     - ``c_wb_failed``
+     - ``slice_wb_err``, ``top_irq_meet``, ``slice_cb_random_err`` and 3 more
+   * - A write-back allocated while an older entry of its line is busy
+     - ``c_wb_same_line_waits``
+     - ``slice_wb_order``, ``top_amo_evict``, ``slice_cb_random`` and 9 more
    * - A fill held back by its line's write-back
-     - ``slice_pm_m1``
-     - Yes
+     - ``c_fill_held_by_wb``
+     - ``slice_wb_order``, ``slice_pm_m1``, ``slice_cb_displace`` and 29 more
    * - Every MSHR busy
-     - ``slice_mshr_full``
-     - Yes, 16 fills in flight
+     - ``c_mshr_all_busy``
+     - ``slice_mshr_full``, ``slice_pool_full``, ``top_reset_mid_1`` and 22 more
    * - Every write-back entry busy
-     - ``slice_wbb_full``
-     - Yes, eight write-backs open
+     - ``c_wbb_all_busy``
+     - ``slice_pm_p12``, ``slice_pm_p3``, ``slice_wbb_full`` and 31 more
    * - Op pool full
-     - ``slice_pool_full``
-     - Yes, 24 ops open
-   * - Two misses in a two-way partition with one way pending
-     - ``slice_two_way_pending``
-     - Yes
-   * - A mask narrowed with live lines
-     - ``top_mask_narrow``, ``slice_mask_narrow``
-     - Yes
-   * - A miss with an empty mask in a burst that also hits
-     - ``top_empty_mask``
-     - Yes, per beat
+     - ``c_pool_full``
+     - ``slice_mshr_full``, ``slice_pool_full``, ``top_reset_mid_1`` and 43 more
+   * - A miss in a two-way partition with one way pending
+     - ``c_two_way_one_pending``
+     - ``slice_two_way_pending``, ``top_amo_evict``, ``slice_reset_mid`` and 17 more
+   * - A hit on a way outside the partition's mask, after the mask was narrowed
+     - ``c_hit_outside_mask``
+     - ``slice_mask_narrow``, ``top_mask_narrow``, ``top_maint_mask_narrow`` and 7 more
+   * - A miss with an empty mask, and a read burst that returns both OKAY and SLVERR beats
+     - ``c_empty_mask_miss``, ``c_read_burst_mixed_resp``
+     - Every point: ``top_empty_mask``, ``top_mixed_1``, ``top_mixed_2`` and 1 more
    * - A full-line write miss
-     - ``slice_wb_order``
-     - Yes, no fill read
-   * - A reset in mid-traffic
-     - ``top_reset_mid_1``, ``slice_reset_mid``, ``ports_reset``
-     - Set up while traffic runs. Each test prints how much was open at the
-       reset, and none judges it.
-   * - A transfer in the first cycle after the walk
+     - ``c_full_write_miss``
+     - ``slice_pm_p12``, ``slice_pm_p3``, ``slice_wb_err`` and 83 more
+   * - A reset with ops open in the slice
+     - ``c_reset_ops_open``
+     - ``slice_first_cycle``, ``top_reset_mid_1``, ``slice_reset_mid`` and 11 more
+   * - A flit taken at the first grant after the walk
+     - ``c_first_cycle_transfer``
      - ``slice_first_cycle``
-     - Yes
-   * - W beats ahead of their AW
-     - ``top_random_1``
-     - Counted and printed at the end of every top-level test, not judged
-   * - R beats of different fills interleaved at the memory port
-     - ``top_random_1``, ``slice_random_backpress``
-     - Set up, not confirmed
-   * - An interrupt event that meets its own W1C clear
-     - ``regs_directed``
-     - Yes
+   * - W beats taken ahead of their AW
+     - ``c_w_before_aw``
+     - ``top_mask_narrow``, ``top_empty_mask``, ``top_reset_mid_1`` and 75 more
+   * - R beats of different fills interleaved at the memory port and at a slice
+     - ``c_mem_r_interleaved``, ``c_fill_beats_interleaved``
+     - Every point: ``top_amo_evict``, ``top_maint_ops_1``, ``top_amo_random_1`` and 15 more
+   * - An interrupt event in the cycle of its own W1C clear
+     - ``c_irq_event_meets_clear``
+     - ``regs_directed``, ``top_irq_meet``
+   * - A T0 offer held back outside the walk
+     - ``c_t0_offer_blocked``
+     - ``slice_pm_p12``, ``slice_pm_p2``, ``slice_pm_p5`` and 97 more
+
+Atomic unit and coalescing buffer
+---------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 28 32
+
+   * - Event
+     - Point
+     - Tests that hit it
+   * - ADD at 8-bit lanes, wrapping, unsigned and signed saturating
+     - ``c_amo_add_lane8_wrap``, ``c_amo_add_lane8_usat``, ``c_amo_add_lane8_ssat``
+     - Every point: ``slice_amo_lanes``, ``top_amo_arith``, ``slice_cb_random`` and 7 more
+   * - ADD at 16-bit lanes in each add mode
+     - ``c_amo_add_lane16_wrap``, ``c_amo_add_lane16_usat``, ``c_amo_add_lane16_ssat``
+     - Every point: ``slice_amo_lanes``, ``top_amo_arith``, ``slice_cb_random`` and 7 more
+   * - ADD at 32-bit lanes in each add mode
+     - ``c_amo_add_lane32_wrap``, ``c_amo_add_lane32_usat``, ``c_amo_add_lane32_ssat``
+     - Every point: ``slice_amo_lanes``, ``top_amo_arith``, ``slice_cb_random`` and 7 more
+   * - SMAX at 8-bit lanes in each add mode
+     - ``c_amo_smax_lane8_wrap``, ``c_amo_smax_lane8_usat``, ``c_amo_smax_lane8_ssat``
+     - Every point: ``slice_amo_lanes``, ``slice_cb_random``, ``slice_cb_random_err`` and 6 more
+   * - SMAX at 16-bit lanes in each add mode
+     - ``c_amo_smax_lane16_wrap``, ``c_amo_smax_lane16_usat``, ``c_amo_smax_lane16_ssat``
+     - Every point: ``slice_amo_lanes``, ``slice_cb_random``, ``slice_cb_random_err`` and 6 more
+   * - SMAX at 32-bit lanes in each add mode
+     - ``c_amo_smax_lane32_wrap``, ``c_amo_smax_lane32_usat``, ``c_amo_smax_lane32_ssat``
+     - Every point: ``slice_amo_lanes``, ``slice_cb_random``, ``slice_cb_random_err`` and 6 more
+   * - UMAX at 8-bit lanes in each add mode
+     - ``c_amo_umax_lane8_wrap``, ``c_amo_umax_lane8_usat``, ``c_amo_umax_lane8_ssat``
+     - Every point: ``slice_amo_lanes``, ``slice_cb_random``, ``slice_cb_random_err`` and 6 more
+   * - UMAX at 16-bit lanes in each add mode
+     - ``c_amo_umax_lane16_wrap``, ``c_amo_umax_lane16_usat``, ``c_amo_umax_lane16_ssat``
+     - Every point: ``slice_amo_lanes``, ``slice_cb_random``, ``slice_cb_random_err`` and 6 more
+   * - UMAX at 32-bit lanes in each add mode
+     - ``c_amo_umax_lane32_wrap``, ``c_amo_umax_lane32_usat``, ``c_amo_umax_lane32_ssat``
+     - Every point: ``slice_amo_lanes``, ``slice_cb_random``, ``slice_cb_random_err`` and 6 more
+   * - A lane held at its limit by sticky saturation, unsigned and signed
+     - ``c_sticky_usat``, ``c_sticky_ssat``
+     - Every point: ``slice_amo_lanes``, ``top_amo_arith``, ``slice_amo_examples`` and 17 more
+   * - Every coalescing-buffer entry valid
+     - ``c_cb_full``
+     - ``slice_amo_lanes``, ``top_amo_arith``, ``slice_cb_displace`` and 24 more
+   * - A line displaced from the full buffer
+     - ``c_cb_displace``
+     - ``slice_amo_lanes``, ``top_amo_arith``, ``slice_cb_displace`` and 21 more
+   * - An atomic and a sketch update parked on a pending fill
+     - ``c_atomic_parked``, ``c_sketch_parked``
+     - Every point: ``slice_amo_examples``, ``slice_cb_fill_err``, ``slice_cb_random`` and 3 more
+   * - An atomic replayed from a failed fill
+     - ``c_atomic_fill_err``
+     - ``slice_cb_fill_err``, ``slice_cb_random_err``
+   * - A maintenance op on a dirty line held in the buffer
+     - ``c_maint_dirty_buffered``
+     - ``slice_cb_displace``, ``top_sketch_epochs``, ``slice_cb_victim`` and 19 more
+
+Sketch engine
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 28 32
+
+   * - Event
+     - Point
+     - Tests that hit it
+   * - A slot in each state: IDLE, CLEARING, READY, ACTIVE, RETIRING
+     - ``c_slot_idle``, ``c_slot_clearing``, ``c_slot_ready``, ``c_slot_active``, ``c_slot_retiring``
+     - Every point: ``top_sketch_epochs``, ``sketch_drops``, ``sketch_modes`` and 21 more
+   * - ARM from IDLE, and the clear ending in READY
+     - ``c_slot_arm``, ``c_slot_cleared``
+     - Every point: ``top_sketch_epochs``, ``sketch_drops``, ``sketch_modes`` and 22 more
+   * - A first activation with no slot to retire, and a swap that retires the active slot
+     - ``c_slot_first_swap``, ``c_slot_swap``
+     - Every point: ``top_sketch_epochs``, ``sketch_drops``, ``sketch_modes`` and 13 more
+   * - RETIRE by command, and a retire ending in IDLE
+     - ``c_slot_retire_cmd``, ``c_slot_retired``
+     - Every point: ``top_sketch_epochs``, ``sketch_drops``, ``sketch_modes`` and 19 more
+   * - A swap held because the next slot is not READY
+     - ``c_swap_held``
+     - ``top_sketch_epochs``, ``sketch_drops``, ``sketch_modes`` and 8 more
+   * - A digest older than the active epoch dropped while the engine is enabled
+     - ``c_late_digest_dropped``
+     - ``top_sketch_epochs``, ``sketch_drops``, ``sketch_random`` and 3 more
+
+Stash engine
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 28 32
+
+   * - Event
+     - Point
+     - Tests that hit it
+   * - A record dropped because the ring is full
+     - ``c_stash_full_drop``
+     - ``top_stash_meet``, ``stash_full``, ``stash_cons`` and 9 more
+   * - A record that wraps to the ring's first line
+     - ``c_stash_ring_wrap``
+     - ``top_stash_meet``, ``stash_full``, ``stash_cons`` and 4 more
+   * - A short and a long malformed packet
+     - ``c_stash_short_record``, ``c_stash_long_record``
+     - Every point: ``stash_framing``, ``stash_random``, ``stash_random_stall`` and 5 more
+
+Maintenance
+-----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 28 32
+
+   * - Event
+     - Point
+     - Tests that hit it
+   * - CLEAN by line range and by partition
+     - ``c_maint_clean_by_range``, ``c_maint_clean_by_partition``
+     - Every point: ``top_maint_ops_1``, ``maint_random``, ``maint_random_no_stall`` and 4 more
+   * - INVALIDATE by line range and by partition
+     - ``c_maint_invalidate_by_range``, ``c_maint_invalidate_by_partition``
+     - Every point: ``maint_directed``, ``top_maint_ops_1``, ``maint_random_long_acks`` and 4 more
+   * - CLEAN_INVALIDATE by line range and by partition
+     - ``c_maint_clean_invalidate_by_range``, ``c_maint_clean_invalidate_by_partition``
+     - Every point: ``maint_directed``, ``top_maint_ops_1``, ``maint_random`` and 5 more
+   * - ZERO by line range and by partition
+     - ``c_maint_zero_by_range``, ``c_maint_zero_by_partition``
+     - Every point: ``top_maint_ops_1``, ``maint_random``, ``maint_random_long_acks`` and 2 more
+   * - A slice request of the controller held back
+     - ``c_backpressure``
+     - ``top_stash_meet``, ``top_sketch_epochs``, ``top_maint_mask_narrow`` and 32 more
+   * - An engine's command and a software command completed
+     - ``c_engine_done``, ``c_sw_done``
+     - Every point: ``maint_directed``, ``maint_random``, ``maint_random_long_acks`` and 9 more
+
+Corner cases of the requirements
+--------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 28 32
+
+   * - Event
+     - Point
+     - Tests that hit it
+   * - An atomic or sketch update that misses while its line waits in the write-back buffer (evicted)
+     - ``c_update_during_evict``
+     - ``top_amo_evict``, ``slice_cb_random``, ``slice_cb_random_err`` and 5 more
+   * - An atomic or sketch update that parks on a fill whose beats have begun (refilled)
+     - ``c_update_during_refill``
+     - ``top_amo_evict``, ``slice_cb_random``, ``slice_cb_random_err`` and 4 more
+   * - A saturated 16-bit lane beside a lane that still counts in one atomic
+     - ``c_sat16_beside_counting``
+     - ``slice_amo_lanes``, ``top_amo_arith``, ``top_amo_evict`` and 12 more
+   * - A stash write and a core read of one line within eight cycles in T2
+     - ``c_stash_meets_read``
+     - ``top_stash_meet``, ``slice_cb_fill_err``
+   * - An epoch swap held while the retired bank is being cleared
+     - ``c_swap_while_clearing``
+     - ``top_sketch_epochs``, ``sketch_drops``, ``sketch_modes`` and 8 more
+   * - A maintenance op by partition acting on a line in a way removed from the mask
+     - ``c_maint_removed_way``
+     - ``top_maint_mask_narrow``
 
 Atomics, streams and maintenance
 ================================
