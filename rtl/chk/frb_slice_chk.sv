@@ -249,6 +249,37 @@ module frb_slice_chk
     end
   end
 
+  // Tie the outcome constants above to what T2 does with each outcome
+  a_outcome_park :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    t2_park_only |-> tp_mshr_t2_park_valid && !tp_mshr_t2_alloc_valid && !t2_replay)
+  else $error("T2 outcome %0d decoded as a park without one", t2_outcome);
+
+  a_outcome_error :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    t2_fire && (t2_outcome == OUT_ERROR) |-> (t2_mask == '0) && !t2_replay)
+  else $error("T2 outcome %0d decoded as an empty-mask miss with a mask", t2_outcome);
+
+  a_outcome_maint :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    t2_fire && (t2_outcome == OUT_MAINT) |-> (t2_hdr.kind == OP_MAINT))
+  else $error("T2 outcome %0d decoded as maintenance for another op", t2_outcome);
+
+  a_outcome_replay_err :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    t2_fire && (t2_outcome == OUT_REPLAY_ERR) |-> t2_replay)
+  else $error("T2 outcome %0d decoded as a failed replay for a new op", t2_outcome);
+
+  a_outcome_alloc :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    t2_alloc |-> !t2_replay && (t2_mask != '0) && (tp_mshr_t2_park_valid == tp_mshr_t2_alloc_valid))
+  else $error("T2 outcome %0d decoded as an allocation without one", t2_outcome);
+
+  a_outcome_hit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    t2_fire && (t2_outcome == OUT_HIT) |-> !tp_mshr_t2_park_valid && !tp_mshr_t2_alloc_valid)
+  else $error("T2 outcome %0d decoded as a hit that parks", t2_outcome);
+
   // cover points
 
   // Misses, merging and replay
