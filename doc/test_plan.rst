@@ -289,6 +289,12 @@ over a retire only after every marker of its slot is acknowledged, keep
 ``dig_tready`` low before the walk ends and while a swap waits, and let only a
 ``SLOT_DATA`` read wait.
 
+``frb_slice_chk`` is bound to every slice and holds the cover points that span
+the slice's units (section Cover points). It reads the T2 outcome of the tag
+pipeline with constants of its own, and six assertions tie each constant to
+what T2 does with that outcome, so a changed encoding fails the tests rather
+than moving the points.
+
 Start state, watchdogs and verdict
 ----------------------------------
 
