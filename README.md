@@ -56,7 +56,7 @@ make lint elab mutants formal coverage test
 | `make elab` | Synthesis reads the whole design and fails on a latch, a combinational loop, or an undriven or multiply driven net |
 | `make formal` | SymbiYosys proofs of `formal/*.sby` at small sizes: FIFO order, write-back buffer ordering and ownership, maintenance completion order, start bound and write-back drain. Any failed, timed-out or undecided proof fails |
 | `make mutants` | Runs the deliberate test bugs of `dv/mutants/mutants.tsv`, each on a copy of `rtl/`, against its test |
-| `make coverage` | Runs every test of `make test` in Verilator with line and branch coverage and every flop started at zero, then reports the covered points of each file in `rtl/` (in `build/coverage/`). It fails below 90%. Exclusions and their reasons are in `dv/coverage_waivers.txt`, which holds none today |
+| `make coverage` | Runs every test of `make test` in Verilator with line, branch and user coverage and every flop started at zero, then reports the covered points of each file in `rtl/` and the hits of every cover point of the checkers in `rtl/chk/` (in `build/coverage/`). It fails below 90% line or branch coverage, and when a cover point of *Fribourg-LLC test plan*, section Cover points, is missed or missing. Exclusions and their reasons are in `dv/coverage_waivers.txt` |
 | `make synth` | Full-size synthesis to ASAP7 with the SRAM macros: flops per slice and per block, worst paths (in `build/synth/`) |
 | `make model` | Model-checks the two Murphi models in `model/` (needs the Debian package `rumur`; not part of CI) |
 
@@ -78,8 +78,9 @@ The tools behind each step and their versions are described in
 | Flops of the whole block divided by four | under 12,000 | 11,480 | `make synth` |
 | Flops of a slice's coalescing buffer and lane ALU | none set (estimate 4,250) | 4,344 | `make synth` |
 | Worst setup slack at 400 MHz, slow corner, synthesis layout estimate | not negative | +87.6 ps | `make synth` |
-| Line coverage of the RTL | at least 90% | 99.8%, 605 of 606 points, none waived | `make coverage` |
-| Branch coverage of the RTL | at least 90% | 99.9%, 849 of 850 points, none waived | `make coverage` |
+| Line coverage of the RTL | at least 90% | 100%, 605 of 605 points, 1 waived | `make coverage` |
+| Branch coverage of the RTL | at least 90% | 100%, 848 of 848 points, 2 waived | `make coverage` |
+| Cover points of the test plan | every one hit | 94 of 94 hit | `make coverage` |
 | Formal proofs at small sizes | every one proved, none bounded or undecided | 4 of 4 proved, 81 s on one core | `make formal` |
 | Deliberate test bugs killed | every one, at most two waived | 39 of 40 killed, 1 survived and waived (row 13, reason in `dv/mutants/waivers.txt`) | `make mutants` |
 | Message protocol model | no error | 7,814,388 states, no error | `make model` |
@@ -102,6 +103,9 @@ again since.
 - An engine's maintenance command is accepted only when it starts, so the engine holds it while it is queued. SLVERR acknowledgements of an engine's command (a ZERO by range that finds an empty mask) are not reported, because the engines have no error input.
 - A stash ring that ends exactly at 2^40 is zeroed up to its last line only, because the maintenance command's end line has 34 bits. That line is allocated by its first STASH, which costs one tag write.
 - While a fill beat is written, every data-stage write in the slice waits a cycle, because there is one write bus per line half.
-- The test plan's cover points are produced and, where the test says so, confirmed by named tests (*Fribourg-LLC test plan*, section Cover points). No functional coverage is collected, so `make coverage` does not count them.
+- Cover points are counted in Verilator only. The simulator compiles the same cover properties with every test, but its counts are not read.
+- Four cover points stand for their event through a condition that their checker can see: `c_first_cycle_transfer`, `c_stash_meets_read`, `c_swap_while_clearing` and `c_reset_ops_open` (*Fribourg-LLC test plan*, section Cover points).
+- The slice checker reads internal signals of the tag pipeline, op pool, MSHRs, write-back buffer and atomic unit by name in its bind, so a renamed signal breaks the build. It decodes the T2 outcome with constants of its own, which its assertions tie to what T2 does with each outcome.
+- Three coverage points on two lines are waived as unreachable, with their reasons in `dv/coverage_waivers.txt`: both arms of the MSHR list-read guard and the default arm of the stash register decode.
 - Coverage figures come from Verilator, which counts a combinational block as covered whenever it evaluates, also on cycles with no op in its stage, and puts no points on continuous assignments.
 - The top-level reference model checks data byte by byte, so it would not see a read that mixes two writes within one line visit. The slice testbench checks this only partly.
