@@ -19,11 +19,12 @@ rtl/chk/frb_op_pool_chk.sv
 rtl/chk/frb_trk_watch_ref.sv
 rtl/chk/frb_order_tracker_chk.sv
 rtl/chk/frb_regs_chk.sv
-rtl/chk/frb_slice_chk.sv
+rtl/chk/frb_slice_fill_chk.sv
 rtl/chk/frb_sketch_chk.sv
 rtl/chk/frb_stash_chk.sv
 rtl/chk/frb_tag_pipe_chk.sv
 rtl/chk/frb_top_chk.sv
 rtl/chk/frb_wbb_chk.sv
+rtl/chk/frb_slice_chk.sv
 rtl/chk/frb_maint_order_ref.sv
 rtl/chk/frb_maint_chk.sv

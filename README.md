@@ -56,7 +56,7 @@ make lint elab mutants formal coverage test
 | `make elab` | Synthesis reads the whole design and fails on a latch, a combinational loop, or an undriven or multiply driven net |
 | `make formal` | SymbiYosys proofs of `formal/*.sby` at small sizes: FIFO order, write-back buffer ordering and ownership, maintenance completion order, start bound and write-back drain, one coalescing-buffer entry a line, and two bounded checks: no array read of a line that a dirty buffer entry holds (13 cycles) and the order tracker's per-ID read order and beat data (11 cycles). Any failed, timed-out or undecided proof fails, and a bounded check is reported with its depth |
 | `make mutants` | Runs the deliberate test bugs of `dv/mutants/mutants.tsv`, each on a copy of `rtl/`, against its test |
-| `make coverage` | Runs every test of `make test` in Verilator with line and branch coverage and every flop started at zero, then reports the covered points of each file in `rtl/` (in `build/coverage/`). It fails below 90%. Exclusions and their reasons are in `dv/coverage_waivers.txt`, which holds none today |
+| `make coverage` | Runs every test of `make test` in Verilator with line, branch and user coverage and every flop started at zero, then reports the covered points of each file in `rtl/` and the hits of every cover point of the checkers in `rtl/chk/` (in `build/coverage/`). It fails below 90% line or branch coverage, and when a cover point of *Fribourg-LLC test plan*, section Cover points, is missed or missing. Exclusions and their reasons are in `dv/coverage_waivers.txt` |
 | `make synth` | Full-size synthesis to ASAP7 with the SRAM macros: flops per slice and per block, worst paths (in `build/synth/`) |
 | `make gls` | Runs the top-level tests of `dv/top/tests_gls.txt` on the netlist of `make synth`, from unknown start values, with the macro models and the PDK's cell models and no delays, and checks that the control outputs are known from reset on (in `build/gls/`). It synthesizes first when the netlist is missing or older than its inputs |
 | `make model` | Model-checks the two Murphi models in `model/` (needs the Debian package `rumur`; not part of CI) |
@@ -82,8 +82,9 @@ The tools behind each step and their versions are described in
 | Flops of the whole block divided by four | under 12,000 | 11,608 | `make synth` |
 | Flops of a slice's coalescing buffer and lane ALU | none set (estimate 4,250) | 4,344 | `make synth` |
 | Worst setup slack at 400 MHz, slow corner, synthesis layout estimate | not negative | +43.1 ps | `make synth` |
-| Line coverage of the RTL | at least 90% | 99.8%, 605 of 606 points, none waived | `make coverage` |
-| Branch coverage of the RTL | at least 90% | 99.9%, 849 of 850 points, none waived | `make coverage` |
+| Line coverage of the RTL | at least 90% | 100%, 605 of 605 points, 1 waived | `make coverage` |
+| Branch coverage of the RTL | at least 90% | 100%, 848 of 848 points, 2 waived | `make coverage` |
+| Cover points of the test plan | every one hit | 94 of 94 hit | `make coverage` |
 | Formal proofs at small sizes | every one proved, none bounded or undecided | 5 of 7 proved, 2 bounded (`cb` 13 cycles, `tracker` 11 cycles), 231 s on one core | `make formal` |
 | Deliberate test bugs killed | every one, at most two waived | 39 of 40 killed, 1 survived and waived (row 13, reason in `dv/mutants/waivers.txt`) | `make mutants` |
 | Message protocol model | no error | 7,814,388 states, no error | `make model` |
@@ -102,7 +103,7 @@ again since.
 - A probe with macro models whose read data is unknown on a cycle after one without a read (kept outside the repository) fails `top_mix_short` at cycle 1,060, in an RTL run from unknown values and on the netlist alike: the handshake outputs of `s1_axi`, then of `s0_axi` and `m_axi`, become unknown. A probe bound into the tag pipeline of the RTL run found the first use of unknown data in slice 2 at cycle 1,058, in an op whose line address was unknown. Reading the RTL points to the op pool, which reads an op's header from its header RAM as the op enters T0 and offers the RAM output until the tag pipeline takes the op, so an op that waits in T0 is offered with a header that only a held RAM output keeps. The tag pipeline's T1 stage, which holds across a stall and uses the tag and PLRU RAM outputs again when the stall ends, relies on held read data in the same way. With the present models, which hold read data, the same RTL run from unknown values passes.
 - Gate-level simulation runs the synthesized netlist without delays or timing checks. It relies on the simulator taking the macro models' inputs from before the clock edge, although the cell flops change their outputs in the same time step (see `tools/README.rst`). The routed netlist has not been simulated.
 - Formal proofs cover the FIFO, the write-back buffer, the maintenance controller and walkers and the coalescing buffer's tag side. The MSHRs and the op pool have none.
-- The slice testbench accepted a fill read of a line that a STASH had allocated without one, planted in a copy of the tag pipeline; only the slice checker's `a_no_fill_read` reported it. The order-tracker checker watches one visit a slot at a time, so it skips a visit that takes a slot while the slot's previous visit still has beats waiting for R.
+- The slice testbench accepted a fill read of a line that a STASH had allocated without one, planted in a copy of the tag pipeline; only the slice fill-read checker's `a_no_fill_read` reported it. The order-tracker checker watches one visit a slot at a time, so it skips a visit that takes a slot while the slot's previous visit still has beats waiting for R.
 - The formal checks of the coalescing buffer's array reads (`cb`) and of the order tracker's read order (`tracker`) are bounded to 13 and 11 cycles after reset, short of the target of full proofs, because ABC pdr was stopped unfinished after 17 and 8 minutes. The tracker check also uses only 4 of the 32 read slots, two IDs and no write bursts, and the `cb` check models the tag pipeline by its rules instead of running it.
 - Timing is known only from the synthesis layout estimate. Its worst path (+43.1 ps) runs through the APB read multiplexer, from the stash engine's `STASH_CONS` register to `apb_prdata`. Before wide nets are buffered, synthesis reports -405 ps; these paths have not been shortened further.
 - No write-back entry is reserved for a maintenance op at issue. The slice cancels a CLEAN or CLEAN_INVALIDATE that finds no free entry and blocks the maintenance source, so the retire of a fully dirty bank lowers the digest rate to 0.738 a cycle while it runs (`top_perf_swap`).
@@ -112,6 +113,9 @@ again since.
 - The register block refuses an empty mask for a partition that an engine's command may still need, so the interface's error case of a sketch update that misses in a partition with an empty mask cannot occur. `top_sketch_drop` and `top_irq_events` drop updates with failed fills instead.
 - The maintenance checker watches the software end line of 34 bits for changes while a command is busy or a write is refused, but not bit 8 of `MAINT_END_HI`, which is kept in a flop of its own.
 - The write-back buffer proof ran past its 240 s limit on this machine while other jobs were running, with the design before and after the change to the buffer's W reads. Copies with the limit raised proved the earlier design in 241 s and the current one in 535 s and 590 s, under different loads, so `make formal` may fail on its time limit until the proof is made faster or its limit is reviewed.
-- The test plan's cover points are produced and, where the test says so, confirmed by named tests (*Fribourg-LLC test plan*, section Cover points). No functional coverage is collected, so `make coverage` does not count them.
+- Cover points are counted in Verilator only. The simulator compiles the same cover properties with every test, but its counts are not read.
+- Four cover points stand for their event through a condition that their checker can see: `c_first_cycle_transfer`, `c_stash_meets_read`, `c_swap_while_clearing` and `c_reset_ops_open` (*Fribourg-LLC test plan*, section Cover points).
+- The slice checker reads internal signals of the tag pipeline, op pool, MSHRs, write-back buffer and atomic unit by name in its bind, so a renamed signal breaks the build. It decodes the T2 outcome with constants of its own, which its assertions tie to what T2 does with each outcome.
+- Three coverage points on two lines are waived as unreachable, with their reasons in `dv/coverage_waivers.txt`: both arms of the MSHR list-read guard and the default arm of the stash register decode.
 - Coverage figures come from Verilator, which counts a combinational block as covered whenever it evaluates, also on cycles with no op in its stage, and puts no points on continuous assignments.
 - The top-level reference model checks each AXI read visit against one state of its line, besides byte by byte, but each read alone: a write whose SLVERR leaves open whether it happened may be seen by one read and not by a later one. The memory images of the maintenance checks are compared byte by byte only, ring reads are checked as whole record lines by the stash model, and bank lines are checked only in memory after a retire. A visit that the search cannot decide within 20,000 steps fails; no run has reached that limit. The slice testbench checks single versions only partly.
