@@ -847,7 +847,9 @@ engines: the access is loaded into a register in the setup phase, the valid is
 high in every cycle of the access phase, and the engine answers ready, data
 and error in the same cycle. ``apb_pready`` follows the engine's ready, which
 only ``SLOT_DATA`` holds low. Events of the slices and engines are registered
-once before they reach the counters and ``IRQ_STATUS``.
+once before they reach the counters and ``IRQ_STATUS``. The tag pipeline
+registers its hit, miss and drop events once more, so that no T2 decision
+reaches an output of the slice, and these events are counted a cycle later.
 
 RAMs
 ====

@@ -273,6 +273,12 @@ module frb_tag_pipe
   logic                         t2_dop_valid;
   dop_t                         t2_dop;
   logic                         t2_cancel;
+  logic                         t2_evt_hit;
+  logic                         t2_evt_miss;
+  logic                         t2_evt_drop;
+  logic                         evt_hit_q;
+  logic                         evt_miss_q;
+  logic                         evt_drop_q;
 
   // Walk every set once after reset
   always_ff @(posedge clk or negedge rst_n) begin
@@ -580,9 +586,9 @@ module frb_tag_pipe
     tp_mshr_t2_retire_valid = 1'b0;
     tp_wbb_alloc_valid      = 1'b0;
     tp_wbb_alloc_la         = t2_op_q.hdr.la;
-    tp_slc_evt_hit          = 1'b0;
-    tp_slc_evt_miss         = 1'b0;
-    tp_slc_evt_drop         = 1'b0;
+    t2_evt_hit              = 1'b0;
+    t2_evt_miss             = 1'b0;
+    t2_evt_drop             = 1'b0;
     tp_cb_t2_touch_valid    = 1'b0;
     tp_cb_t2_touch_idx      = cb_way_idx[op_way];
     tp_cb_t2_take_valid     = 1'b0;
@@ -614,8 +620,8 @@ module frb_tag_pipe
         t2_dop.rsp_data = rsp_data_kind;
         t2_dop.rsp_ack  = rsp_ack_kind;
         t2_dop.resp     = RESP_SLVERR;
-        tp_slc_evt_miss = (outcome == OUT_ERROR) && counted_kind;
-        tp_slc_evt_drop = (t2_kind == OP_SKETCH);
+        t2_evt_miss     = (outcome == OUT_ERROR) && counted_kind;
+        t2_evt_drop     = (t2_kind == OP_SKETCH);
         // The last replay of a failed fill takes the line out of the tags
         if ((outcome == OUT_REPLAY_ERR) && mshr_tp_last[t2_op_q.mshr]) begin
           t2_tag_we          = 1'b1;
@@ -632,7 +638,7 @@ module frb_tag_pipe
         t2_new_entry   = t2_set_q[t2_dop.way];
         t2_plru_we     = 1'b1;
         t2_new_plru    = plru_touch(t2_plru_q, t2_dop.way);
-        tp_slc_evt_hit = counted_kind;
+        t2_evt_hit     = counted_kind;
         case (t2_kind)
           OP_READ: begin
             t2_dop.rd_line  = 1'b1;
@@ -711,7 +717,7 @@ module frb_tag_pipe
 
       OUT_PARK: begin
         tp_mshr_t2_park_valid = 1'b1;
-        tp_slc_evt_miss       = counted_kind;
+        t2_evt_miss           = counted_kind;
       end
 
       OUT_ALLOC: begin
@@ -727,7 +733,7 @@ module frb_tag_pipe
         t2_new_entry.state = (t2_kind == OP_READ) ? TAG_CLEAN : TAG_DIRTY;
         t2_plru_we         = 1'b1;
         t2_new_plru        = plru_touch(t2_plru_q, victim_way);
-        tp_slc_evt_miss    = counted_kind;
+        t2_evt_miss        = counted_kind;
         // A dirty buffered victim is read from its entry, a clean one is only dropped
         if (victim_entry.state == TAG_DIRTY) begin
           t2_dop.rd_line     = !victim_buffered;
@@ -764,9 +770,9 @@ module frb_tag_pipe
       tp_mshr_t2_alloc_valid = 1'b0;
       tp_mshr_t2_park_valid  = 1'b0;
       tp_wbb_alloc_valid     = 1'b0;
-      tp_slc_evt_hit         = 1'b0;
-      tp_slc_evt_miss        = 1'b0;
-      tp_slc_evt_drop        = 1'b0;
+      t2_evt_hit             = 1'b0;
+      t2_evt_miss            = 1'b0;
+      t2_evt_drop            = 1'b0;
       tp_cb_t2_touch_valid   = 1'b0;
       tp_cb_t2_take_valid    = 1'b0;
       tp_cb_t2_free_valid    = 1'b0;
@@ -813,5 +819,22 @@ module frb_tag_pipe
 
   assign tp_da_op_valid = dop_valid_q;
   assign tp_da_op       = dop_q;
+
+  // Register the events to keep the T2 decision off the slice's outputs
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      evt_hit_q  <= 1'b0;
+      evt_miss_q <= 1'b0;
+      evt_drop_q <= 1'b0;
+    end else begin
+      evt_hit_q  <= t2_evt_hit;
+      evt_miss_q <= t2_evt_miss;
+      evt_drop_q <= t2_evt_drop;
+    end
+  end
+
+  assign tp_slc_evt_hit  = evt_hit_q;
+  assign tp_slc_evt_miss = evt_miss_q;
+  assign tp_slc_evt_drop = evt_drop_q;
 
 endmodule
