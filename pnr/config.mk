@@ -1,0 +1,29 @@
+# Slice layout settings for OpenROAD-flow-scripts
+
+export PLATFORM = asap7
+export DESIGN_NAME = frb_slice
+export DESIGN_NICKNAME = frb_slice
+
+# Take the gate netlist of the slice at 64 sets
+PNR_DIR := $(dir $(DESIGN_CONFIG))
+export VERILOG_FILES = $(SYNTH_NETLIST_FILES)
+export SDC_FILE = $(PNR_DIR)frb_slice.sdc
+
+# Name the SRAM and register-file macros of the 64-set slice
+MACRO_NAMES = fakeram7_64x256 fakeregfile_32x46
+export ADDITIONAL_LEFS = $(foreach macro,$(MACRO_NAMES),$(FLOW_HOME)/platforms/asap7/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(MACRO_NAMES),$(FLOW_HOME)/platforms/asap7/lib/NLDM/$(macro).lib)
+export GDS_ALLOW_EMPTY = fake.*
+
+# Time both corners, and build at the slow one
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Floorplan: eight columns of SRAM macros and four channels of cells
+export DIE_AREA = 0 0 446 462
+export CORE_AREA = 2 2 444 460
+export MACRO_PLACE_HALO = 2 2
+export MACRO_PLACEMENT_TCL = $(PNR_DIR)macro_place.tcl
+export PLACE_DENSITY = 0.40
