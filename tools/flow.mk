@@ -18,3 +18,39 @@ tool-versions:
 	@poppy --version
 	@laypnr -version
 	@eqcheck --version
+
+# Layout of one slice at the layout size, on laypnr in the stock flow
+# Port delays are on a virtual clock that follows the slice's clock tree
+PNR_DIR = $(abspath $(BUILD))/pnr
+PNR_CORES ?= 4
+PNR_RESULTS = $(PNR_DIR)/flow/results/asap7/frb_slice/base
+PNR_REPORTS = $(PNR_DIR)/flow/reports/asap7/frb_slice/base
+PNR_EQ_WALL_S ?= 3600
+PNR_FLOW = PNR_ALIGN_VIRTUAL_CLOCKS=1 $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath pnr/config.mk) \
+  WORK_HOME=$(PNR_DIR)/flow OPENROAD_EXE=$(shell command -v laypnr) \
+  SYNTH_NETLIST_FILES=$(PNR_DIR)/synth/frb_slice.v NUM_CORES=$(PNR_CORES)
+TOOLS_USED += laypnr eqcheck
+
+.PHONY: pnr pnr-synth pnr-flow pnr-check pnr-eq
+
+pnr:
+	$(MAKE) pnr-flow
+	$(MAKE) -k pnr-check pnr-eq
+
+pnr-synth:
+	@mkdir -p $(PNR_DIR)/synth
+	gatesyn tools/synth_slice.tcl $(PNR_DIR)/synth $(RTL_F) pnr/frb_slice.sdc $(LAYOUT_SETS) 2>&1 | tee $(PNR_DIR)/synth/synth.log
+
+pnr-flow: pnr-synth
+	@[ -n "$(FLOW_HOME)" ] || { echo "pnr: FLOW_HOME is not set"; exit 1; }
+	rm -rf $(PNR_DIR)/flow $(PNR_DIR)/runtime.txt
+	@start=$$(date +%s); \
+	$(PNR_FLOW) 2>&1 | tee $(PNR_DIR)/flow.log || exit 1; \
+	echo "flow_seconds $$(( $$(date +%s) - start ))" > $(PNR_DIR)/runtime.txt
+	$(PNR_FLOW) run RUN_SCRIPT=$(abspath pnr/signoff.tcl) RUN_LOG_NAME_STEM=signoff
+
+pnr-check:
+	pnr/check_signoff.py $(PNR_REPORTS) $(PNR_DIR)/runtime.txt
+
+pnr-eq:
+	tools/eqcheck_slice.sh $(PNR_DIR)/synth $(PNR_RESULTS)/6_final.v $(PNR_DIR)/eq $(LAYOUT_SETS) $(PNR_EQ_WALL_S)

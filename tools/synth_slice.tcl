@@ -1,0 +1,116 @@
+# gatesyn synthesis of one slice for layout
+
+lassign $argv out_dir file_list sdc_file sets
+set flop_limit 12000
+file mkdir $out_dir
+
+set lib_dir $::env(FLOW_HOME)/platforms/asap7/lib/NLDM
+set cell_libs [list \
+  $lib_dir/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
+  $lib_dir/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
+  $lib_dir/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
+  $lib_dir/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
+  $lib_dir/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz]
+
+# Read the sources named by the file list
+proc list_sources {file_list} {
+  set sources {}
+  set handle [open $file_list]
+  foreach line [split [read $handle] "\n"] {
+    set line [string trim $line]
+    if {$line eq "" || [string match "#*" $line] || [string match "//*" $line]} {
+      continue
+    }
+    if {[string match "-f *" $line]} {
+      lappend sources {*}[list_sources [string trim [string range $line 3 end]]]
+    } else {
+      lappend sources $line
+    }
+  }
+  close $handle
+  return $sources
+}
+set sources [list_sources $file_list]
+
+# Find the macros that the RAM wrappers may use
+set macros {}
+foreach source $sources {
+  set handle [open $source]
+  set text [read $handle]
+  close $handle
+  foreach {match name} [regexp -all -inline {\m(fake(?:ram7|regfile)_[0-9]+x[0-9]+)\M} $text] {
+    if {[lsearch -exact $macros $name] < 0} {
+      lappend macros $name
+    }
+  }
+}
+set macros [lsort $macros]
+set macro_libs {}
+foreach macro $macros {
+  lappend macro_libs $lib_dir/$macro.lib
+}
+
+# Write the library list for the equivalence job
+set handle [open $out_dir/libs.txt w]
+puts $handle [join [concat $cell_libs $macro_libs] "\n"]
+close $handle
+set handle [open $out_dir/sources.txt w]
+puts $handle [join $sources "\n"]
+close $handle
+set handle [open $out_dir/macros.txt w]
+puts $handle [join $macros "\n"]
+close $handle
+
+# Read libraries, macros last, and the slice at the layout size
+read_liberty {*}$cell_libs {*}$macro_libs
+set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
+read_rtl -top frb_slice -ignore_assertions -parameter SETS=$sets {*}$sources
+set_design_rules -same_polarity
+read_sdc $sdc_file
+
+# Build the netlist and keep its stages for the equivalence check
+file delete -force $out_dir/stages
+synthesize -stages $out_dir/stages
+report_results
+write_netlist -flat $out_dir/frb_slice.v
+
+# Report timing and cells
+report_checks -path_count 10 -digits 1 > $out_dir/paths.txt
+report_estimate -path_count 4 > $out_dir/estimate.txt
+set report [open $out_dir/timing.txt w]
+puts $report "worst setup slack, ideal clocks and unbuffered nets (ps): [worst_slack -max]"
+puts $report "total negative setup slack, ideal clocks and unbuffered nets (ps): [total_negative_slack -max]"
+close $report
+stat > $out_dir/cells.txt
+report_memories > $out_dir/memories.txt
+
+# Count flops and latches in the netlist
+set flops 0
+set latches 0
+set handle [open $out_dir/frb_slice.v]
+while {[gets $handle line] >= 0} {
+  if {![regexp {^\s*(\S+)\s+(\S+)\s*\(} $line -> cell instance]} {
+    continue
+  }
+  if {[regexp {^(DHL|DLL)} $cell]} {
+    incr latches
+  }
+  if {[regexp {^(DFF|SDF)} $cell]} {
+    incr flops
+  }
+}
+close $handle
+set handle [open $out_dir/flops.txt w]
+puts $handle "slice flops: $flops (limit $flop_limit)"
+puts $handle "latches: $latches"
+close $handle
+puts "synth_slice: $flops flops, $latches latches"
+
+set result pass
+if {$flops >= $flop_limit || $latches > 0} {
+  set result fail
+}
+puts "synth_slice: $result"
+if {$result ne "pass"} {
+  exit 1
+}
