@@ -102,4 +102,4 @@ model:
 	$(MAKE) -C model
 
 clean:
-	rm -rf $(BUILD)/test $(BUILD)/synth $(BUILD)/mutants $(BUILD)/coverage $(BUILD)/formal
+	rm -rf $(BUILD)/test $(BUILD)/synth $(BUILD)/mutants $(BUILD)/coverage $(BUILD)/formal $(BUILD)/pnr
