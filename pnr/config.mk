@@ -21,9 +21,10 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
-# Floorplan: eight columns of SRAM macros and four channels of cells
-export DIE_AREA = 0 0 446 462
-export CORE_AREA = 2 2 444 460
-export MACRO_PLACE_HALO = 2 2
-export MACRO_PLACEMENT_TCL = $(PNR_DIR)macro_place.tcl
+# Floorplan: the macros take about nine tenths of the cell area, and the
+# passages between them need room for the wires to their pins
+export CORE_UTILIZATION = 40
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.40
+export MACRO_PLACE_HALO = 2 2
