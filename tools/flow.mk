@@ -20,13 +20,16 @@ tool-versions:
 	@eqcheck --version
 
 # Layout of one slice at the layout size, on laypnr in the stock flow
-# Port delays are on a virtual clock that follows the slice's clock tree
+# Port delays are on a virtual clock that follows the slice's clock tree. The flow's
+# PNR_ALIGN_VIRTUAL_CLOCKS alone was seen to leave its latency at 0, so hooks set it too.
 PNR_DIR = $(abspath $(BUILD))/pnr
 PNR_CORES ?= 4
 PNR_RESULTS = $(PNR_DIR)/flow/results/asap7/frb_slice/base
 PNR_REPORTS = $(PNR_DIR)/flow/reports/asap7/frb_slice/base
 PNR_EQ_WALL_S ?= 3600
+PNR_HOOK = $(abspath tools/pnr_align_ports.tcl)
 PNR_FLOW = PNR_ALIGN_VIRTUAL_CLOCKS=1 $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath pnr/config.mk) \
+  PRE_FLOORPLAN_TCL=$(PNR_HOOK) PRE_CTS_TCL=$(PNR_HOOK) \
   WORK_HOME=$(PNR_DIR)/flow OPENROAD_EXE=$(shell command -v laypnr) \
   SYNTH_NETLIST_FILES=$(PNR_DIR)/synth/frb_slice.v NUM_CORES=$(PNR_CORES)
 TOOLS_USED += laypnr eqcheck
