@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Layout sign-off check of the routed slice."""
 
+import json
 import re
 import sys
 from pathlib import Path
@@ -69,14 +70,32 @@ def count_drc(path):
     return violations
 
 
+def route_metric(path, key):
+    if not path.is_file():
+        fail(f"{path} is missing")
+    try:
+        metrics = json.loads(path.read_text())
+    except ValueError as error:
+        fail(f"{path}: cannot parse: {error}")
+    if key not in metrics:
+        fail(f"{path} has no {key}")
+    return metrics[key]
+
+
 def main():
-    if len(sys.argv) != 3:
-        fail("usage: check_signoff.py REPORTS_DIR RUNTIME_FILE")
+    if len(sys.argv) != 4:
+        fail("usage: check_signoff.py REPORTS_DIR LOGS_DIR RUNTIME_FILE")
     reports = Path(sys.argv[1])
-    runtime_file = Path(sys.argv[2])
+    logs = Path(sys.argv[2])
+    runtime_file = Path(sys.argv[3])
 
     slacks, figures = parse_signoff(reports / "signoff.rpt")
     violations = count_drc(reports / "5_route_drc.rpt")
+
+    # The router's own count must agree with its report
+    counted = route_metric(logs / "5_2_route.json", "detailedroute__route__drc_errors")
+    if counted != violations:
+        fail(f"the router counts {counted} DRC violations, its report lists {violations}")
 
     runtime = None
     for line in read_lines(runtime_file):
