@@ -26,6 +26,7 @@ PNR_DIR = $(abspath $(BUILD))/pnr
 PNR_CORES ?= 4
 PNR_RESULTS = $(PNR_DIR)/flow/results/asap7/frb_slice/base
 PNR_REPORTS = $(PNR_DIR)/flow/reports/asap7/frb_slice/base
+PNR_LOGS = $(PNR_DIR)/flow/logs/asap7/frb_slice/base
 PNR_EQ_WALL_S ?= 3600
 PNR_HOOK = $(abspath tools/pnr_align_ports.tcl)
 PNR_FLOW = PNR_ALIGN_VIRTUAL_CLOCKS=1 $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath pnr/config.mk) \
@@ -53,7 +54,7 @@ pnr-flow: pnr-synth
 	$(PNR_FLOW) run RUN_SCRIPT=$(abspath pnr/signoff.tcl) RUN_LOG_NAME_STEM=signoff
 
 pnr-check:
-	pnr/check_signoff.py $(PNR_REPORTS) $(PNR_DIR)/runtime.txt
+	pnr/check_signoff.py $(PNR_REPORTS) $(PNR_LOGS) $(PNR_DIR)/runtime.txt
 
 pnr-eq:
 	tools/eqcheck_slice.sh $(PNR_DIR)/synth $(PNR_RESULTS)/6_final.v $(PNR_DIR)/eq $(LAYOUT_SETS) $(PNR_EQ_WALL_S)
