@@ -848,8 +848,9 @@ high in every cycle of the access phase, and the engine answers ready, data
 and error in the same cycle. ``apb_pready`` follows the engine's ready, which
 only ``SLOT_DATA`` holds low. Events of the slices and engines are registered
 once before they reach the counters and ``IRQ_STATUS``. The tag pipeline
-registers its hit, miss and drop events once more, so that no T2 decision
-reaches an output of the slice, and these events are counted a cycle later.
+registers its hit, miss and drop events once more, and the MSHRs their fill
+error event, so that neither a T2 decision nor a fill beat reaches an output
+of the slice. These events are counted a cycle later.
 
 RAMs
 ====

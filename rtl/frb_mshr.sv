@@ -105,6 +105,7 @@ module frb_mshr
   logic                                     fill_last_q;
   logic        [   MSHR_W-1:0]              fill_id_q;
   fill_wr_t                                 fill_q;
+  logic                                     evt_fill_err_q;
 
   logic        [NUM_MSHRS-1:0]              send_ready;
   logic        [NUM_MSHRS-1:0]              send_grant;
@@ -266,8 +267,17 @@ module frb_mshr
 
   assign mshr_da_fill_valid = fill_valid_q;
   assign mshr_da_fill = fill_q;
-  assign mshr_slc_evt_fill_err = mif_mshr_r_valid && mif_mshr_r.last &&
-      (beat_failed || failed_q[beat_id]);
+
+  // Register the fill error event to keep the fill beat's ports off the slice's outputs
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      evt_fill_err_q <= 1'b0;
+    end else begin
+      evt_fill_err_q <= mif_mshr_r_valid && mif_mshr_r.last && (beat_failed || failed_q[beat_id]);
+    end
+  end
+
+  assign mshr_slc_evt_fill_err = evt_fill_err_q;
 
   // Decode the updates per entry
   always_comb begin
