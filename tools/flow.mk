@@ -28,6 +28,7 @@ PNR_RESULTS = $(PNR_DIR)/flow/results/asap7/frb_slice/base
 PNR_REPORTS = $(PNR_DIR)/flow/reports/asap7/frb_slice/base
 PNR_LOGS = $(PNR_DIR)/flow/logs/asap7/frb_slice/base
 PNR_EQ_WALL_S ?= 3600
+PNR_EQ_NETLIST ?= $(PNR_RESULTS)/6_final.v
 PNR_HOOK = $(abspath tools/pnr_align_ports.tcl)
 PNR_FLOW = PNR_ALIGN_VIRTUAL_CLOCKS=1 $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath pnr/config.mk) \
   PRE_FLOORPLAN_TCL=$(PNR_HOOK) PRE_CTS_TCL=$(PNR_HOOK) \
@@ -57,4 +58,4 @@ pnr-check:
 	pnr/check_signoff.py $(PNR_REPORTS) $(PNR_LOGS) $(PNR_DIR)/runtime.txt
 
 pnr-eq:
-	tools/eqcheck_slice.sh $(PNR_DIR)/synth $(PNR_RESULTS)/6_final.v $(PNR_DIR)/eq $(LAYOUT_SETS) $(PNR_EQ_WALL_S)
+	tools/eqcheck_slice.sh $(PNR_DIR)/synth $(PNR_EQ_NETLIST) $(PNR_DIR)/eq $(LAYOUT_SETS) $(PNR_EQ_WALL_S)
