@@ -1009,8 +1009,8 @@ Flops
 The limit is 12,000 flops a slice outside the macros, read both as each slice
 instance and as the whole block divided by four. ``make synth`` reports both,
 and the per-unit figures below come from its report (``build/synth/flops.txt``)
-for the complete block. It gives 8,522 to 8,527 flops for the slice instances
-and 11,480 for the whole block divided by four, both under the limit. The
+for the complete block. It gives 8,526 to 8,531 flops for the slice instances
+and 11,484 for the whole block divided by four, both under the limit. The
 slice lines give slice 0.
 
 .. list-table::
@@ -1025,13 +1025,13 @@ slice lines give slice 0.
      - 4,344
    * - Tag pipeline, with the 448-bit set held for the tag write
      - 850
-     - 812
+     - 815
    * - Data path registers and response queue
      - 900
      - 795
    * - MSHRs, 16 x 55 bits and 24 next pointers of 5 bits
      - 1,000
-     - 1,517
+     - 1,518
    * - Op pool, 24 entries, strobes and late fields in RAM
      - 1,200
      - 387
@@ -1040,7 +1040,7 @@ slice lines give slice 0.
      - 667
    * - Slice total
      - 9,850
-     - 8,522
+     - 8,526
    * - Order trackers, 2 x (32 read slots, 16 write entries, R register)
      - 4,100
      - 4,178
@@ -1075,15 +1075,15 @@ slice lines give slice 0.
      - 2,955
    * - Slice with its share of the shared units
      - 12,393
-     - 11,480
+     - 11,484
 
 The first plan counted the sketch queues and the walkers in the slice. They
 are built in the sketch engine and the maintenance controller, so the slice's
 last line holds only the write-back buffer. The MSHRs
-exceed their estimate by 517 flops and have not been cut. An ingress unit holds more than its estimate,
+exceed their estimate by 518 flops and have not been cut. An ingress unit holds more than its estimate,
 chiefly the burst state of both channels, the visit register of the read
 splitter and the held header of the second flit. The margin to the limit is
-520 flops a slice. The cuts left for later are the read-slot fields used only
+516 flops a slice. The cuts left for later are the read-slot fields used only
 when R is sent, which can move into the slot RAM once the first beat of a slot
 is issued a cycle after its fields are read, and the active H3 matrices, which
 can be read from a RAM instead of flops.
