@@ -59,9 +59,36 @@ make lint elab mutants formal coverage test
 | `make coverage` | Runs every test of `make test` in Verilator with line and branch coverage and every flop started at zero, then reports the covered points of each file in `rtl/` (in `build/coverage/`). It fails below 90%. Exclusions and their reasons are in `dv/coverage_waivers.txt`, which holds none today |
 | `make synth` | Full-size synthesis to ASAP7 with the SRAM macros: flops per slice and per block, worst paths (in `build/synth/`) |
 | `make model` | Model-checks the two Murphi models in `model/` (needs the Debian package `rumur`; not part of CI) |
+| `make pnr` | Release sign-off of one slice at 64 sets: synthesis, place and route at both corners, the sign-off check and the equivalence check of the routed netlist (in `build/pnr/`; not part of CI) |
 
 The tools behind each step and their versions are described in
-`tools/README.rst`. Layout (`make pnr`) is not written yet.
+`tools/README.rst`.
+
+## Layout
+
+`make pnr` lays out one slice (`frb_slice` with `SETS=64`, that is 64 sets
+of 16 ways of 64-byte lines, 64 KiB) with its SRAM and register-file macros.
+The slice is synthesized on its own and taken through the stock
+OpenROAD-flow-scripts flow on the router, from `pnr/config.mk` and
+`pnr/frb_slice.sdc`, at the block's 2,500 ps clock and at the slow (WC) and
+fast (BC) ASAP7 corners. `pnr/signoff.tcl` then times the routed slice with
+its extracted wires at each corner and counts its nets, cells and area, and
+`pnr/check_signoff.py` fails on any unrouted net, router DRC violation, or
+negative setup or hold slack, and on a report or line it cannot find or
+parse. Last, the equivalence checker proves the routed netlist equal to the
+RTL of the slice at the same size. Only a proof passes. `make pnr` does not
+pass yet, because two paths of the slice miss hold (see Known issues).
+
+Every data port has a late and an early delay (40% of the period late, 50 ps
+early at the inputs and 0 ps at the outputs). The delays are given against a
+virtual clock that the router aligns with the arrival of the slice's clock at
+its registers, because the flops beside the slice at the top level hang on
+the same clock tree. The reset port is not timed, and the reason is written in
+the SDC file.
+
+You can run the steps alone with `make pnr-synth`, `make pnr-flow`,
+`make pnr-check` and `make pnr-eq`. The last two read the results of the last
+`make pnr-flow`. The flow takes `NUM_CORES=4` (`PNR_CORES`).
 
 ## Measured results
 
@@ -74,10 +101,10 @@ The tools behind each step and their versions are described in
 | Digests a cycle while a fully dirty bank retires | none set | 0.738 (`top_perf_swap`) | `make test` |
 | Reset walk, reset to STATUS.INIT_DONE | at most 1,024 cycles | 513 cycles (`top_reset_access`) | `make test` |
 | Fill bandwidth, streaming misses, 100-cycle memory | about 16 GB/s | 12.3 GB/s (`top_fill_bandwidth`, fails) | `make test` |
-| Flops per slice instance, outside macros | under 12,000 | 8,527 | `make synth` |
-| Flops of the whole block divided by four | under 12,000 | 11,480 | `make synth` |
+| Flops per slice instance, outside macros | under 12,000 | 8,531 | `make synth` |
+| Flops of the whole block divided by four | under 12,000 | 11,484 | `make synth` |
 | Flops of a slice's coalescing buffer and lane ALU | none set (estimate 4,250) | 4,344 | `make synth` |
-| Worst setup slack at 400 MHz, slow corner, synthesis layout estimate | not negative | +87.6 ps | `make synth` |
+| Worst setup slack at 400 MHz, slow corner, synthesis layout estimate | not negative | +102.6 ps | `make synth` |
 | Line coverage of the RTL | at least 90% | 99.8%, 605 of 606 points, none waived | `make coverage` |
 | Branch coverage of the RTL | at least 90% | 99.9%, 849 of 850 points, none waived | `make coverage` |
 | Formal proofs at small sizes | every one proved, none bounded or undecided | 4 of 4 proved, 81 s on one core | `make formal` |
@@ -90,12 +117,37 @@ The protocol-model results were measured on the slice's protocol before the
 atomic unit and the engines were added, and the models have not been run
 again since.
 
+### Layout
+
+The layout is one slice at 64 KiB (`frb_slice` with `SETS=64`), with its 88
+macros. Slacks are read on the extracted wires of the routed slice.
+
+| Measure | Limit or target | Result | Make target |
+|---|---|---|---|
+| Core area | none set | 283,924 µm² (533.0 x 532.7 µm) | `make pnr` |
+| Utilization of the core by cells and macros | none set | 41.3% (12,239 µm² of cells, 104,950 µm² of macros) | `make pnr` |
+| Standard cells, without fill, tap and end cells | none set | 100,450 | `make pnr` |
+| Macros | none set | 88 (66 `fakeram7_64x256`, 22 `fakeregfile_32x46`) | `make pnr` |
+| Setup slack, slow corner (WC), worst and total | not negative | +41.8 ps, 0 ps | `make pnr` |
+| Setup slack, fast corner (BC), worst and total | not negative | +153.0 ps, 0 ps | `make pnr` |
+| Hold slack, slow corner (WC), worst and total | not negative | -37.1 ps, -56.9 ps (fails) | `make pnr` |
+| Hold slack, fast corner (BC), worst and total | not negative | -114.6 ps, -220.3 ps (fails) | `make pnr` |
+| Router DRC violations | none | 0 | `make pnr` |
+| Unrouted nets | none | 0 of 120,613 signal nets | `make pnr` |
+| Equivalence of the routed netlist with the RTL at 64 sets | proved, exit 0 | proved, exit 0 | `make pnr` |
+| Run time of the flow, 4 cores of a shared 8-core machine | none set | 1,436 s | `make pnr` |
+
 ## Known issues
 
 - `top_fill_bandwidth` fails: fills reach 12.3 GB/s against the required 16 GB/s, because the 256-bit memory read channel caps fills at 12.8 GB/s at 400 MHz.
-- Place and route, the equivalence check of the routed netlist and gate-level simulation have not been run, and their make targets do not exist yet.
+- `make pnr` fails on hold. The two failing paths run from the B channel ports (`mif_slc_b`, `mif_slc_b_valid`) through logic alone in the write-back buffer to the write-back events `slc_regs_evt[3:2]`: -114.6 ps at the fast corner and -37.1 ps at the slow corner. A path from an input port straight to an output port has little room between setup and hold, because the virtual clock of the port delays spans the earliest to the latest arrival of the slice's clock (364 to 648 ps in that run), and the repair could not pad these two far enough. Registering `wbb_evt_wb` and `wbb_evt_wb_err` in the write-back buffer, as the tag pipeline and the MSHRs now do with their events, would take both paths off the outputs. That change has not been made, and the layout has not been run with it.
+- Two attempts were made at closing the layout, and work on it stopped after them. The first attempt timed the ports on the slice's own clock, which needed 22,943 hold buffers, and it was stopped in global routing with 11,207 tracks of overflow. The second attempt (ports on the aligned virtual clock, core at 40%, the tag pipeline's events registered) was stopped by hand in its repair after global routing, which had finished with every edge still holding free tracks. Its rerun, with the MSHRs' fill error event registered too, is the run measured above. Between the two attempts, a floorplan with the SRAMs in columns facing channels of cells was stopped in global placement, because its wire length was two and a half times that of the macro placer's arrangement.
+- The virtual clock of the port delays takes the earliest arrival of the slice's clock as its early edge, while most registers see the clock later, so hold at the input ports took 16,132 hold buffers in the measured run.
+- The reset port of the slice is not timed in the layout, as in synthesis, so recovery and removal at its flops are not checked.
+- Gate-level simulation has not been run, and its make target does not exist yet.
+- The hit, miss, drop and fill error events of a slice reach the counters a cycle later than before, because the tag pipeline and the MSHRs register them.
 - Formal proofs cover the FIFO, the write-back buffer and the maintenance controller and walkers only; the MSHRs, op pool, order tracker and atomic unit have none.
-- Timing is known only from the synthesis layout estimate. Its worst path (+87.6 ps) runs through the APB read multiplexer from `apb_penable` to `apb_prdata`. Before wide nets are buffered, synthesis reports -339 ps; these paths have not been shortened further.
+- Timing of the whole block is known only from the synthesis layout estimate (+102.6 ps, worst path from the sketch seed RAM to `apb_prdata`). Before wide nets are buffered, synthesis reports -459.8 ps, in the order tracker. The path from the tag pipeline's T2 op register into the MSHRs' `next_q`, reported at -339 ps by an earlier synthesis, was not among the failing paths of any layout run and has not been cut.
 - The order tracker leaves a beat read from its slot RAM in the RAM's output register until the R register is free. The register-file models hold read data until the next read, but the macros' Liberty files do not state it.
 - No write-back entry is reserved for a maintenance op at issue. The slice cancels a CLEAN or CLEAN_INVALIDATE that finds no free entry and blocks the maintenance source, so the retire of a fully dirty bank lowers the digest rate to 0.738 a cycle while it runs (`top_perf_swap`).
 - The sketch rate beside the full stash stream (0.824 row updates a cycle per slice, `top_perf_stash`) clears its target of 0.8 by a small margin.
