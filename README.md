@@ -142,7 +142,7 @@ macros. Slacks are read on the extracted wires of the routed slice.
 - `top_fill_bandwidth` fails: fills reach 12.3 GB/s against the required 16 GB/s, because the 256-bit memory read channel caps fills at 12.8 GB/s at 400 MHz.
 - `make pnr` fails on hold. The two failing paths run from the B channel ports (`mif_slc_b`, `mif_slc_b_valid`) through logic alone in the write-back buffer to the write-back events `slc_regs_evt[3:2]`: -114.6 ps at the fast corner and -37.1 ps at the slow corner. A path from an input port straight to an output port has little room between setup and hold, because the virtual clock of the port delays spans the earliest to the latest arrival of the slice's clock (364 to 648 ps in that run), and the repair could not pad these two far enough. Registering `wbb_evt_wb` and `wbb_evt_wb_err` in the write-back buffer, as the tag pipeline and the MSHRs now do with their events, would take both paths off the outputs. That change has not been made, and the layout has not been run with it.
 - Two attempts were made at closing the layout, and work on it stopped after them. The first attempt timed the ports on the slice's own clock, which needed 22,943 hold buffers, and it was stopped in global routing with 11,207 tracks of overflow. The second attempt (ports on the aligned virtual clock, core at 40%, the tag pipeline's events registered) was stopped by hand in its repair after global routing, which had finished with every edge still holding free tracks. Its rerun, with the MSHRs' fill error event registered too, is the run measured above. Between the two attempts, a floorplan with the SRAMs in columns facing channels of cells was stopped in global placement, because its wire length was two and a half times that of the macro placer's arrangement.
-- The virtual clock of the port delays takes the earliest arrival of the slice's clock as its early edge, while most registers see the clock later, so hold at the input ports took 16,132 hold buffers in the measured run.
+- The virtual clock of the port delays takes the earliest arrival of the slice's clock as its early edge, while most registers see the clock later, which makes hold at the input ports harder to meet. The hold repair of the measured run inserted 16,132 buffers, and how many of them serve input ports has not been counted.
 - The reset port of the slice is not timed in the layout, as in synthesis, so recovery and removal at its flops are not checked.
 - Gate-level simulation has not been run, and its make target does not exist yet.
 - The hit, miss, drop and fill error events of a slice reach the counters a cycle later than before, because the tag pipeline and the MSHRs register them.
