@@ -21,8 +21,9 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
-# Floorplan: the macros take about nine tenths of the cell area, and the
-# passages between them need room for the wires to their pins
+# Size the core for the passages between the macros
+# The macros take about nine tenths of the cell area, and every pin of an SRAM
+# sits on one edge, so the passages need room for the wires to those pins.
 export CORE_UTILIZATION = 40
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
