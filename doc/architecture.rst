@@ -871,7 +871,10 @@ engines: the access is loaded into a register in the setup phase, the valid is
 high in every cycle of the access phase, and the engine answers ready, data
 and error in the same cycle. ``apb_pready`` follows the engine's ready, which
 only ``SLOT_DATA`` holds low. Events of the slices and engines are registered
-once before they reach the counters and ``IRQ_STATUS``.
+once before they reach the counters and ``IRQ_STATUS``. The tag pipeline
+registers its hit, miss and drop events once more, and the MSHRs their fill
+error event, so that neither a T2 decision nor a fill beat reaches an output
+of the slice. These events are counted a cycle later.
 
 A ``PART_MASKp`` write that would leave the mask empty is refused when an
 engine's own maintenance command may still need the partition. The stash
@@ -1066,13 +1069,13 @@ slice lines give slice 0.
      - 4,344
    * - Tag pipeline, with the 448-bit set held for the tag write
      - 850
-     - 812
+     - 815
    * - Data path registers and response queue
      - 900
      - 795
    * - MSHRs, 16 x 55 bits and 24 next pointers of 5 bits
      - 1,000
-     - 1,517
+     - 1,518
    * - Op pool, 24 entries, strobes and late fields in RAM
      - 1,200
      - 387
@@ -1122,10 +1125,10 @@ slice lines give slice 0.
 The first plan counted the sketch queues and the walkers in the slice. They
 are built in the sketch engine and the maintenance controller, so the slice's
 last line holds only the write-back buffer. The MSHRs
-exceed their estimate by 517 flops and have not been cut. An ingress unit holds more than its estimate,
+exceed their estimate by 518 flops and have not been cut. An ingress unit holds more than its estimate,
 chiefly the burst state of both channels, the visit register of the read
 splitter and the held header of the second flit. The margin to the limit is
-520 flops a slice. The cuts left for later are the read-slot fields used only
+516 flops a slice. The cuts left for later are the read-slot fields used only
 when R is sent, which can move into the slot RAM once the first beat of a slot
 is issued a cycle after its fields are read, and the active H3 matrices, which
 can be read from a RAM instead of flops.

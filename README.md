@@ -60,9 +60,36 @@ make lint elab mutants formal coverage test
 | `make synth` | Full-size synthesis to ASAP7 with the SRAM macros: flops per slice and per block, worst paths (in `build/synth/`) |
 | `make gls` | Runs the top-level tests of `dv/top/tests_gls.txt` on the netlist of `make synth`, from unknown start values, with the macro models and the PDK's cell models and no delays, and checks that the control outputs are known from reset on (in `build/gls/`). It synthesizes first when the netlist is missing or older than its inputs |
 | `make model` | Model-checks the two Murphi models in `model/` (needs the Debian package `rumur`; not part of CI) |
+| `make pnr` | Release sign-off of one slice at 64 sets: synthesis, place and route at both corners, the sign-off check and the equivalence check of the routed netlist (in `build/pnr/`; not part of CI) |
 
 The tools behind each step and their versions are described in
-`tools/README.rst`. Layout (`make pnr`) is not written yet.
+`tools/README.rst`.
+
+## Layout
+
+`make pnr` lays out one slice (`frb_slice` with `SETS=64`, that is 64 sets
+of 16 ways of 64-byte lines, 64 KiB) with its SRAM and register-file macros.
+The slice is synthesized on its own and taken through the stock
+OpenROAD-flow-scripts flow on the router, from `pnr/config.mk` and
+`pnr/frb_slice.sdc`, at the block's 2,500 ps clock and at the slow (WC) and
+fast (BC) ASAP7 corners. `pnr/signoff.tcl` then times the routed slice with
+its extracted wires at each corner and counts its nets, cells and area, and
+`pnr/check_signoff.py` fails on any unrouted net, router DRC violation, or
+negative setup or hold slack, and on a report or line it cannot find or
+parse. Last, the equivalence checker proves the routed netlist equal to the
+RTL of the slice at the same size. Only a proof passes. `make pnr` does not
+pass yet, because two paths of the slice miss hold (see Known issues).
+
+Every data port has a late and an early delay (40% of the period late, 50 ps
+early at the inputs and 0 ps at the outputs). The delays are given against a
+virtual clock that the router aligns with the arrival of the slice's clock at
+its registers, because the flops beside the slice at the top level hang on
+the same clock tree. The reset port is not timed, and the reason is written in
+the SDC file.
+
+You can run the steps alone with `make pnr-synth`, `make pnr-flow`,
+`make pnr-check` and `make pnr-eq`. The last two read the results of the last
+`make pnr-flow`. The flow takes `NUM_CORES=4` (`PNR_CORES`).
 
 ## Measured results
 
@@ -95,10 +122,35 @@ The protocol-model results were measured on the slice's protocol before the
 atomic unit and the engines were added, and the models have not been run
 again since.
 
+### Layout
+
+The layout is one slice at 64 KiB (`frb_slice` with `SETS=64`), with its 88
+macros. Slacks are read on the extracted wires of the routed slice.
+
+| Measure | Limit or target | Result | Make target |
+|---|---|---|---|
+| Core area | none set | 283,924 µm² (533.0 x 532.7 µm) | `make pnr` |
+| Utilization of the core by cells and macros | none set | 41.3% (12,239 µm² of cells, 104,950 µm² of macros) | `make pnr` |
+| Standard cells, without fill, tap and end cells | none set | 100,450 | `make pnr` |
+| Macros | none set | 88 (66 `fakeram7_64x256`, 22 `fakeregfile_32x46`) | `make pnr` |
+| Setup slack, slow corner (WC), worst and total | not negative | +41.8 ps, 0 ps | `make pnr` |
+| Setup slack, fast corner (BC), worst and total | not negative | +153.0 ps, 0 ps | `make pnr` |
+| Hold slack, slow corner (WC), worst and total | not negative | -37.1 ps, -56.9 ps (fails) | `make pnr` |
+| Hold slack, fast corner (BC), worst and total | not negative | -114.6 ps, -220.3 ps (fails) | `make pnr` |
+| Router DRC violations | none | 0 | `make pnr` |
+| Unrouted nets | none | 0 of 120,613 signal nets | `make pnr` |
+| Equivalence of the routed netlist with the RTL at 64 sets | proved, exit 0 | proved, exit 0 | `make pnr` |
+| Run time of the flow, 4 cores of a shared 8-core machine | none set | 1,436 s | `make pnr` |
+
 ## Known issues
 
 - `top_fill_bandwidth` fails: fills reach 12.3 GB/s against the required 16 GB/s, because the 256-bit memory read channel caps fills at 12.8 GB/s at 400 MHz.
-- Place and route and the equivalence check of the routed netlist have not been run, and their make targets do not exist yet.
+- `make pnr` fails on hold. The two failing paths run from the B channel ports (`mif_slc_b`, `mif_slc_b_valid`) through logic alone in the write-back buffer to the write-back events `slc_regs_evt[3:2]`: -114.6 ps at the fast corner and -37.1 ps at the slow corner. A path from an input port straight to an output port has little room between setup and hold, because the virtual clock of the port delays spans the earliest to the latest arrival of the slice's clock (364 to 648 ps in that run), and the repair could not pad these two far enough. Registering `wbb_evt_wb` and `wbb_evt_wb_err` in the write-back buffer, as the tag pipeline and the MSHRs now do with their events, would take both paths off the outputs. That change has not been made, and the layout has not been run with it.
+- Two attempts were made at closing the layout, and work on it stopped after them. The first attempt timed the ports on the slice's own clock, which needed 22,943 hold buffers, and it was stopped in global routing with 11,207 tracks of overflow. The second attempt (ports on the aligned virtual clock, core at 40%, the tag pipeline's events registered) was stopped by hand in its repair after global routing, which had finished with every edge still holding free tracks. Its rerun, with the MSHRs' fill error event registered too, is the run measured above. Between the two attempts, a floorplan with the SRAMs in columns facing channels of cells was stopped in global placement, because its wire length was two and a half times that of the macro placer's arrangement.
+- The virtual clock of the port delays takes the earliest arrival of the slice's clock as its early edge, while most registers see the clock later, which makes hold at the input ports harder to meet. The hold repair of the measured run inserted 16,132 buffers, and how many of them serve input ports has not been counted.
+- The reset port of the slice is not timed in the layout, as in synthesis, so recovery and removal at its flops are not checked.
+- The hit, miss, drop and fill error events of a slice reach the counters a cycle later than before, because the tag pipeline and the MSHRs register them.
+- Timing of the whole block is known only from the synthesis layout estimate (+102.6 ps, worst path from the sketch seed RAM to `apb_prdata`). Before wide nets are buffered, synthesis reports -459.8 ps, in the order tracker. The path from the tag pipeline's T2 op register into the MSHRs' `next_q`, reported at -339 ps by an earlier synthesis, was not among the failing paths of any layout run and has not been cut.
 - On the synthesized netlist started from unknown values, `s0_axi_bresp`, `s0_axi_rresp`, `s0_axi_rlast`, the same three of `s1_axi` and `m_axi_wlast` are unknown in reset and after it, until the order tracker's R register, its B queue entry or the memory interface's W register that drives them is first written, because none of these is reset (`gls_reset_known`, listed in `dv/known_failures.txt`). The AXI rules let a receiver ignore them while VALID is low. With these seven outputs gated by their VALID in a copy of `rtl/frb_top.sv`, the same run found every checked output known.
 - A probe with macro models whose read data is unknown on a cycle after one without a read (kept outside the repository) fails `top_mix_short` at cycle 1,060, in an RTL run from unknown values and on the netlist alike: the handshake outputs of `s1_axi`, then of `s0_axi` and `m_axi`, become unknown. A probe bound into the tag pipeline of the RTL run found the first use of unknown data in slice 2 at cycle 1,058, in an op whose line address was unknown. Reading the RTL points to the op pool, which reads an op's header from its header RAM as the op enters T0 and offers the RAM output until the tag pipeline takes the op, so an op that waits in T0 is offered with a header that only a held RAM output keeps. The tag pipeline's T1 stage, which holds across a stall and uses the tag and PLRU RAM outputs again when the stall ends, relies on held read data in the same way. With the present models, which hold read data, the same RTL run from unknown values passes.
 - Gate-level simulation runs the synthesized netlist without delays or timing checks. It relies on the simulator taking the macro models' inputs from before the clock edge, although the cell flops change their outputs in the same time step (see `tools/README.rst`). The routed netlist has not been simulated.
