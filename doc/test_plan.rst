@@ -433,13 +433,8 @@ Status
 The status column of the tables below gives the result of the last full run
 of every test list that ``make test`` runs, in the simulator and in Verilator.
 All 390 runs of the 195 listed tests were made, 86 top-level, 43 slice and 66
-unit tests in each simulator, and 384 passed. Two failures are the known
-failure below, in each simulator. ``top_sketch_drop`` and ``top_irq_events``
-failed in each simulator because they emptied the mask of an armed slot's
-partition to drop sketch updates, which the block now refuses as
-*Fribourg-LLC interface*, section PART_MASKp, requires. Both now drop the
-updates through failed fills instead, and passed in each simulator in a run of
-their own after that change.
+unit tests in each simulator, and 388 passed. The two failures are the known
+failure below, in each simulator.
 
 .. list-table::
    :header-rows: 1
