@@ -254,8 +254,13 @@ module frb_mem_if
     end
   end
 
+  // Drive WLAST low while no beat is offered, because the W register has no reset
+  always_comb begin
+    mif_axi_w      = w_q;
+    mif_axi_w.last = w_valid_q && w_q.last;
+  end
+
   assign mif_axi_w_valid = w_valid_q;
-  assign mif_axi_w       = w_q;
 
   // Register write responses and route them by ID
   always_ff @(posedge clk or negedge rst_n) begin

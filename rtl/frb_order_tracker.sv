@@ -124,6 +124,7 @@ module frb_order_tracker
   axi_r_t                                      r_push_data;
   logic                                        r_valid_q;
   axi_r_t                                      r_q;
+  axi_b_t                                      b_pop_data;
 
   // Write entries
   logic       [WR_ENTRIES-1:0]                 entry_valid_q;
@@ -448,8 +449,17 @@ module frb_order_tracker
     end
   end
 
+  // Drive RESP and LAST low while no beat is offered. The R register has no
+  // reset, and these outputs must be known from reset on.
+  always_comb begin
+    trk_axi_r = r_q;
+    if (!r_valid_q) begin
+      trk_axi_r.resp = RESP_OKAY;
+      trk_axi_r.last = 1'b0;
+    end
+  end
+
   assign trk_axi_r_valid = r_valid_q;
-  assign trk_axi_r       = r_q;
 
   // Offer the lowest free write entry
   always_comb begin
@@ -529,10 +539,18 @@ module frb_order_tracker
       .push_data (b_push_data),
       .pop_valid (trk_axi_b_valid),
       .pop_ready (axi_trk_b_ready),
-      .pop_data  (trk_axi_b),
+      .pop_data  (b_pop_data),
       .count     ()
   );
   /* verilator lint_on PINCONNECTEMPTY */
+
+  // Drive BRESP low while no response is offered, because queue entries have no reset
+  always_comb begin
+    trk_axi_b = b_pop_data;
+    if (!trk_axi_b_valid) begin
+      trk_axi_b.resp = RESP_OKAY;
+    end
+  end
 
   // Update the write entries
   always_ff @(posedge clk or negedge rst_n) begin
