@@ -71,6 +71,8 @@ module frb_wbb
   logic                     aw_fire;
   logic                     b_fire;
   logic                     b_error;
+  logic                     evt_wb_q;
+  logic                     evt_wb_err_q;
 
   // Line staging
   logic                     stage_valid_q;
@@ -139,8 +141,20 @@ module frb_wbb
   assign wbb_tp_freed        = b_fire;
   assign wbb_mshr_lookup_hit = (lookup_match != '0);
   assign wbb_busy            = busy;
-  assign wbb_evt_wb          = b_fire;
-  assign wbb_evt_wb_err      = b_fire && b_error;
+
+  // Register the write-back events to keep the B channel's ports off the slice's outputs
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      evt_wb_q     <= 1'b0;
+      evt_wb_err_q <= 1'b0;
+    end else begin
+      evt_wb_q     <= b_fire;
+      evt_wb_err_q <= b_fire && b_error;
+    end
+  end
+
+  assign wbb_evt_wb     = evt_wb_q;
+  assign wbb_evt_wb_err = evt_wb_err_q;
 
   // Step each entry through its write-back
   for (genvar entry = 0; entry < NUM_WBB; entry++) begin : g_entry
