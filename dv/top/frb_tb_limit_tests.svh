@@ -390,6 +390,72 @@
     final_check(0);
   endtask
 
+  // Drive beats of one packet; the last one given carries TLAST when asked
+  task stash_beats_send(int count, bit with_last);
+    logic [DATA_W-1:0] data;
+    int stalled;
+    for (int beat = 0; beat < count; beat++) begin
+      data = {$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom};
+      stream.stash_tdata  <= data;
+      stream.stash_tlast  <= with_last && beat == count - 1;
+      stream.stash_tvalid <= 1'b1;
+      stalled = 0;
+      do begin
+        @(posedge ctrl.clk);
+      end while (!stream.stash_tready && ++stalled < 5000);
+      expect_true(stalled < 5000, "stash beat not taken in 5000 cycles");
+      void'(frb_stash_beat(data, int'(with_last && beat == count - 1)));
+    end
+    stream.stash_tvalid <= 1'b0;
+    stream.stash_tlast  <= 1'b0;
+  endtask
+
+  // Empty the ring's partition after a disable while a record is still open.
+  // The record must still complete and read back once STASH_PROD shows it.
+  task test_stash_disable_mask();
+    logic [APB_DATA_W-1:0] prod;
+    longint ring;
+    longint second;
+    longint start;
+    bit slverr;
+    slow_memory(10, 40);
+    stream_part(5, 16'h0001);
+    stream_part(6, 16'h0001);
+    ring = 40'h68_0000_0000 + (longint'($urandom_range(4095)) << 8);
+    ring_enable(5, ring, 1);
+
+    // Evict the record's second line through a partition that shares its way
+    second = ring / LINE_BYTES + 1;
+    write_lines('{conflict_la(second)}, 6);
+    wait_write_back(second);
+    $display("[%0d] ring line %09h evicted by partition 6", now(), second);
+
+    // First two beats, then the disable and the mask write with the record open
+    stash_beats_send(2, 0);
+    cycles(200);
+    apb.write_ok(STASH_CTRL_ADDR, 32'(5 << 4));
+    frb_stash_disable();
+    apb.write(REG_PART_MASK0 + APB_ADDR_W'(4 * 5), 32'h0, slverr);
+    $display("[%0d] PART_MASK5 of 0 with record 0 open after the disable: %s", now(),
+             slverr ? "refused" : "taken");
+    if (!slverr) begin
+      part_mask_now[5] = 0;
+      frb_model_set_part(5, 0, part_lane_now[5], part_add_now[5]);
+    end
+
+    // The rest of the record, which must complete as if the ring were enabled
+    stash_beats_send(2, 1);
+    start = now();
+    do begin
+      apb.read_ok(STASH_PROD_ADDR, prod);
+    end while (prod[15:0] != 16'd1 && now() - start < 5000);
+    expect_true(prod[15:0] == 16'd1, $sformatf("STASH_PROD %0d, expected 1", prod[15:0]));
+    $display("[%0d] STASH_PROD %0d, reading record 0 back", now(), prod[15:0]);
+    record_check(0);
+    mask_restore(5, 16'h0001);
+    stash_counter_check();
+  endtask
+
   // ------------------------------------------------------------------
   // Dispatch
   // ------------------------------------------------------------------
@@ -416,6 +482,7 @@
       "top_stash_ring_top": test_stash_ring_top();
       "top_maint_range_top": test_maint_range_top();
       "top_sketch_bank_top": test_sketch_bank_top();
+      "top_stash_disable_mask": test_stash_disable_mask();
       default: found = 0;
     endcase
     if (found && checks == start_checks) begin
