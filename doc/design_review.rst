@@ -16,11 +16,22 @@ after the review (the stash engine, the coalescing buffer and maintenance),
 and the rows say which. Every unit is now built.
 *Fribourg-LLC architecture* describes the design with all fixes applied.
 
+A fourth pass took the changes made since the third and worked cases through
+them on paper against the same two documents, reading the RTL only to see how
+a case was built. The changes are the RAM rows read again while their reader
+waits, with the order tracker's beat register, the refusal of a
+``PART_MASKp`` write that would empty an engine's partition, ranges and banks
+that end at 2^40, the extra register on the slice's events, and response and
+last signals held low while their channel holds no beat. The pass found one
+fault, listed as F1, which is open. The cases that passed are not in the table.
+
 The "Covered by" column names the tests that exercise each failing case and
 says in one sentence what they check. Figures are from the last full run of
 ``make test``, in the simulator and in Verilator, where every named test passed
-except ``top_fill_bandwidth`` (row 15). Where a part of a case is marked "not
-yet covered", no test exercises that part, and the row says why.
+except ``top_fill_bandwidth`` (row 15). ``top_stash_disable_mask`` (row F1)
+was added after that run and was run alone in both simulators. Where a part
+of a case is marked "not yet covered", no test exercises that part, and the
+row says why.
 ``dv/top`` is the top-level testbench and ``dv/slice`` the slice testbench.
 Every named test is run by ``make test``.
 
@@ -418,3 +429,28 @@ Every named test is run by ``make test``.
        sketch and stash ops is stated in *Fribourg-LLC architecture*.
      - ``top_random_*`` and ``top_hammer_*``: read traffic from both ports into
        every slice, checked for data and progress.
+   * - F1
+     - A record's first two beats arrive and its first line is written.
+       Software clears ``STASH_CTRL.ENABLE`` and then writes zero to the ring
+       partition's ``PART_MASKp``. The write is taken, because the ring is no
+       longer enabled and its zeroing has finished. The record's second line
+       was evicted earlier by another partition that shares its way, so its
+       STASH misses with an empty mask and is answered with SLVERR. The engine
+       takes the answer as an acknowledgement, ``STASH_PROD`` advances, and
+       the record reads back with the old second line, where *Fribourg-LLC
+       interface* says that a record under way at a disable completes
+       normally.
+     - medium
+     - Open. The proposed fix holds the partition of a record in flight as
+       well: a ``PART_MASKp`` write that would empty it is refused while a
+       record accepted before the disable is still being written, the
+       condition that already refuses a new enable. *Fribourg-LLC interface*,
+       section PART_MASKp, would then list the case.
+     - ``top_stash_disable_mask``: a ring of two records in a one-way
+       partition, with the second line of record 0 evicted by a full write of
+       another partition into that way. Two beats, the disable, the mask write
+       and the last two beats follow, and then ``STASH_PROD`` must read 1 and
+       the record must read back whole. The test takes the mask write refused
+       or not. It fails in the simulator and in Verilator, where beats 2 and 3
+       read zero, the evicted line as memory holds it, and it is listed in
+       ``dv/known_failures.txt``.
