@@ -430,7 +430,7 @@
     wait_write_back(second);
     $display("[%0d] ring line %09h evicted by partition 6", now(), second);
 
-    // First two beats, then the disable and the mask write with the record open
+    // Send two beats, then disable the ring and empty its mask with the record open
     stash_beats_send(2, 0);
     cycles(200);
     apb.write_ok(STASH_CTRL_ADDR, 32'(5 << 4));
@@ -443,7 +443,7 @@
       frb_model_set_part(5, 0, part_lane_now[5], part_add_now[5]);
     end
 
-    // The rest of the record, which must complete as if the ring were enabled
+    // Send the rest of the record, which must complete as if the ring were enabled
     stash_beats_send(2, 1);
     start = now();
     do begin
