@@ -445,7 +445,10 @@ Every named test is run by ``make test``.
        well: a ``PART_MASKp`` write that would empty it is refused while a
        record accepted before the disable is still being written, the
        condition that already refuses a new enable. *Fribourg-LLC interface*,
-       section PART_MASKp, would then list the case.
+       section PART_MASKp, would then list the case. With that change made to
+       a copy of the stash engine, ``top_stash_disable_mask`` passed in both
+       simulators, and so did ``top_part_mask_engines``, ``top_stash_ring``
+       and ``top_stash_meet``.
      - ``top_stash_disable_mask``: a ring of two records in a one-way
        partition, with the second line of record 0 evicted by a full write of
        another partition into that way. Two beats, the disable, the mask write
