@@ -794,12 +794,14 @@ A mask of zero is allowed. A miss in a partition with an empty mask cannot
 allocate (see `Errors`_). The write is refused with PSLVERR when it would
 leave one of these partitions with an empty mask:
 
-* the stash ring's partition, while ``STASH_CTRL.ENABLE`` is set or the
-  zeroing of the ring's range started by an enable has not finished,
+* the stash ring's partition, while ``STASH_CTRL.ENABLE`` is set, while the
+  zeroing of the ring's range started by an enable has not finished, or
+  while a record accepted before a disable is still being written,
 * the partition of a sketch slot (``GEOMETRY.PART``) whose state is not IDLE.
 
 The block's own ZERO commands, which clear an armed bank or a newly enabled
-ring, therefore always find a partition that can allocate.
+ring, and the lines of an accepted stash record therefore always find a
+partition that can allocate.
 
 PART_MODEp
 ----------

@@ -50,8 +50,8 @@ module frb_regs
     // Engine status
     input logic                 stash_regs_ring_en,
     input logic [   PART_W-1:0] stash_regs_ring_part,
-    input logic                 stash_regs_zero_busy,
-    input logic [   PART_W-1:0] stash_regs_zero_part,
+    input logic                 stash_regs_work_busy,
+    input logic [   PART_W-1:0] stash_regs_work_part,
     input logic [NUM_PARTS-1:0] skt_regs_part_busy,
     input logic                 stash_regs_ready,
     input logic                 mnt_regs_busy,
@@ -279,14 +279,14 @@ module frb_regs
   assign mode_new = part_mode_t'(merged[$bits(part_mode_t)-1:0]);
   assign mode_reserved = (mode_new.lane_w == 2'd3) || (mode_new.add_mode == 2'd3);
 
-  // Keep a way in every partition that an engine's own ZERO or CLEAN may still need
+  // Keep a way in every partition that an engine's commands or records may still need
   always_comb begin
     part_busy = skt_regs_part_busy;
     if (stash_regs_ring_en) begin
       part_busy[stash_regs_ring_part] = 1'b1;
     end
-    if (stash_regs_zero_busy) begin
-      part_busy[stash_regs_zero_part] = 1'b1;
+    if (stash_regs_work_busy) begin
+      part_busy[stash_regs_work_part] = 1'b1;
     end
   end
 

@@ -50,8 +50,8 @@ module frb_stash
     // Status and events
     output logic              stash_regs_ring_en,
     output logic [PART_W-1:0] stash_regs_ring_part,
-    output logic              stash_regs_zero_busy,
-    output logic [PART_W-1:0] stash_regs_zero_part,
+    output logic              stash_regs_work_busy,
+    output logic [PART_W-1:0] stash_regs_work_part,
     output logic              stash_regs_ready,
     output logic              stash_regs_drop,
     output logic              stash_regs_malformed
@@ -521,8 +521,10 @@ module frb_stash
 
   assign stash_regs_ring_en   = ring_en_q;
   assign stash_regs_ring_part = ring_part_q;
-  assign stash_regs_zero_busy = zero_wait_q;
-  assign stash_regs_zero_part = rec_part_q;
+  // Hold the partition of the zeroing and of every record still being
+  // written, also after a disable, so a mask write cannot strand a line
+  assign stash_regs_work_busy = zero_wait_q || rec_busy;
+  assign stash_regs_work_part = rec_part_q;
   assign stash_regs_ready     = ring_ready;
   assign stash_regs_drop      = drop_q;
   assign stash_regs_malformed = malformed_q;

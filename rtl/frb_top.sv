@@ -269,8 +269,8 @@ module frb_top
   logic                                      mnt_regs_acc_err;
   logic                                      stash_regs_ring_en;
   logic       [     PART_W-1:0]              stash_regs_ring_part;
-  logic                                      stash_regs_zero_busy;
-  logic       [     PART_W-1:0]              stash_regs_zero_part;
+  logic                                      stash_regs_work_busy;
+  logic       [     PART_W-1:0]              stash_regs_work_part;
   logic       [  NUM_PARTS-1:0]              skt_regs_part_busy;
   logic                                      stash_regs_ready;
   logic                                      mnt_regs_busy;
@@ -499,8 +499,8 @@ module frb_top
       .regs_stash_way_mask      (regs_slc_way_mask),
       .stash_regs_ring_en       (stash_regs_ring_en),
       .stash_regs_ring_part     (stash_regs_ring_part),
-      .stash_regs_zero_busy     (stash_regs_zero_busy),
-      .stash_regs_zero_part     (stash_regs_zero_part),
+      .stash_regs_work_busy     (stash_regs_work_busy),
+      .stash_regs_work_part     (stash_regs_work_part),
       .stash_regs_ready         (stash_regs_ready),
       .stash_regs_drop          (stash_regs_drop),
       .stash_regs_malformed     (stash_regs_malformed)
@@ -703,8 +703,8 @@ module frb_top
       .mnt_regs_acc_err    (mnt_regs_acc_err),
       .stash_regs_ring_en  (stash_regs_ring_en),
       .stash_regs_ring_part(stash_regs_ring_part),
-      .stash_regs_zero_busy(stash_regs_zero_busy),
-      .stash_regs_zero_part(stash_regs_zero_part),
+      .stash_regs_work_busy(stash_regs_work_busy),
+      .stash_regs_work_part(stash_regs_work_part),
       .skt_regs_part_busy  (skt_regs_part_busy),
       .stash_regs_ready    (stash_regs_ready),
       .mnt_regs_busy       (mnt_regs_busy),
