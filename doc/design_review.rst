@@ -23,7 +23,7 @@ waits, with the order tracker's beat register, the refusal of a
 ``PART_MASKp`` write that would empty an engine's partition, ranges and banks
 that end at 2^40, the extra register on the slice's events, and response and
 last signals held low while their channel holds no beat. The pass found one
-fault, listed as F1, which is open. The cases that passed are not in the table.
+fault, listed as F1, which is fixed. The cases that passed are not in the table.
 
 The "Covered by" column names the tests that exercise each failing case and
 says in one sentence what they check. Figures are from the last full run of
@@ -441,19 +441,15 @@ Every named test is run by ``make test``.
        interface* says that a record under way at a disable completes
        normally.
      - medium
-     - Open. The proposed fix holds the partition of a record in flight as
-       well: a ``PART_MASKp`` write that would empty it is refused while a
+     - The stash engine holds the partition of a record in flight as well,
+       so a ``PART_MASKp`` write that would empty it is refused while a
        record accepted before the disable is still being written, the
        condition that already refuses a new enable. *Fribourg-LLC interface*,
-       section PART_MASKp, would then list the case. With that change made to
-       a copy of the stash engine, ``top_stash_disable_mask`` passed in both
-       simulators, and so did ``top_part_mask_engines``, ``top_stash_ring``
-       and ``top_stash_meet``.
+       section PART_MASKp, lists the case.
      - ``top_stash_disable_mask``: a ring of two records in a one-way
        partition, with the second line of record 0 evicted by a full write of
        another partition into that way. Two beats, the disable, the mask write
        and the last two beats follow, and then ``STASH_PROD`` must read 1 and
        the record must read back whole. The test takes the mask write refused
-       or not. It fails in the simulator and in Verilator, where beats 2 and 3
-       read zero, the evicted line as memory holds it, and it is listed in
-       ``dv/known_failures.txt``.
+       or not, and expects it refused. It failed on the design before the fix,
+       where beats 2 and 3 read zero, the evicted line as memory holds it.

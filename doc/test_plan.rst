@@ -620,8 +620,7 @@ of every test list that ``make test`` runs, in the simulator and in Verilator.
 All 390 runs of the 195 listed tests were made, 86 top-level, 43 slice and 66
 unit tests in each simulator, and 388 passed. The two failures are the known
 failure below, in each simulator. ``top_stash_disable_mask`` was added after
-that run and has been run alone in both simulators, where it fails as the
-known failures below describe.
+that run.
 
 .. list-table::
    :header-rows: 1
@@ -633,12 +632,6 @@ known failures below describe.
      - The 256-bit memory read channel caps fills at 12.8 GB/s, below the
        16 GB/s that the MSHRs are required to cover. The test measured
        12.30 GB/s in the simulator and 12.32 GB/s in Verilator.
-   * - ``top_stash_disable_mask``
-     - A ``PART_MASKp`` write after a ring disable can empty the ring's
-       partition while a record is still being written. The record's missing
-       line is answered with SLVERR, ``STASH_PROD`` advances anyway, and beats
-       2 and 3 read back zero in both simulators (row F1 of *Fribourg-LLC
-       design review*).
 
 AXI ports and ordering
 ======================
@@ -895,9 +888,8 @@ Partitions
      - With the second line of record 0 evicted, two beats are sent, the
        ring is disabled and the ring partition's ``PART_MASKp`` written with
        zero, and then the last two beats. ``STASH_PROD`` must reach 1 and the
-       record must read back whole. The mask write may be refused or taken.
-     - fails, row F1 of *Fribourg-LLC design review*, listed in
-       ``dv/known_failures.txt``
+       record must read back whole. The mask write must be refused.
+     - passes since the fix of row F1 of *Fribourg-LLC design review*
 
 Errors
 ======

@@ -438,6 +438,7 @@
     apb.write(REG_PART_MASK0 + APB_ADDR_W'(4 * 5), 32'h0, slverr);
     $display("[%0d] PART_MASK5 of 0 with record 0 open after the disable: %s", now(),
              slverr ? "refused" : "taken");
+    expect_true(slverr, "PART_MASK5 of 0 taken while record 0 is still being written");
     if (!slverr) begin
       part_mask_now[5] = 0;
       frb_model_set_part(5, 0, part_lane_now[5], part_add_now[5]);
