@@ -13,6 +13,7 @@ rtl/chk/frb_axi_ingress_chk.sv
 rtl/chk/frb_data_array_chk.sv
 rtl/chk/frb_fifo_chk.sv
 rtl/chk/frb_mem_if_chk.sv
+rtl/chk/frb_mshr_replay_ref.sv
 rtl/chk/frb_mshr_chk.sv
 rtl/chk/frb_op_pool_chk.sv
 rtl/chk/frb_order_tracker_chk.sv

@@ -17,8 +17,10 @@ module frb_mshr_chk
     input logic      [NUM_MSHRS-1:0][   LA_W-1:0] entry_la,
     input logic                                   tp_mshr_t2_alloc_valid,
     input logic      [   MSHR_W-1:0]              tp_mshr_t2_alloc_id,
+    input logic      [     LA_W-1:0]              tp_mshr_t2_alloc_la,
     input logic                                   tp_mshr_t2_park_valid,
     input logic      [   MSHR_W-1:0]              tp_mshr_t2_park_id,
+    input logic      [   POOL_W-1:0]              tp_mshr_t2_park_idx,
     input logic                                   tp_mshr_t2_retire_valid,
     input logic      [   MSHR_W-1:0]              tp_mshr_t2_retire_id,
     input logic                                   mshr_pool_replay_valid,
@@ -137,6 +139,91 @@ module frb_mshr_chk
   )))
   else $error("fill read changed before it was taken");
 
+  // Parking order and replays, also proved by the mshr proof
+  localparam int PIPE_DEPTH = 3;
+  localparam int PIPE_W = $clog2(PIPE_DEPTH + 1);
+
+  logic                 replay_in_order;
+  logic                 park_fresh;
+  logic [NUM_MSHRS-1:0] has_op;
+  logic [NUM_MSHRS-1:0] has_parked;
+  logic [   PIPE_W-1:0] pipe_count;
+  logic [   MSHR_W-1:0] oldest_mshr;
+  logic [   POOL_W-1:0] oldest_idx;
+  logic [NUM_MSHRS-1:0] replay_owed;
+  logic                 alloc_line_held;
+
+  frb_mshr_replay_ref #(
+      .PIPE_DEPTH(PIPE_DEPTH)
+  ) u_replay_ref (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .park_valid     (tp_mshr_t2_park_valid),
+      .park_id        (tp_mshr_t2_park_id),
+      .park_idx       (tp_mshr_t2_park_idx),
+      .replay_valid   (mshr_pool_replay_valid),
+      .replay_ready   (pool_mshr_replay_ready),
+      .replay_idx     (mshr_pool_replay_idx),
+      .replay_mshr    (mshr_pool_replay_mshr),
+      .retire_valid   (tp_mshr_t2_retire_valid),
+      .replay_in_order(replay_in_order),
+      .park_fresh     (park_fresh),
+      .has_op         (has_op),
+      .has_parked     (has_parked),
+      .pipe_count     (pipe_count),
+      .oldest_mshr    (oldest_mshr),
+      .oldest_idx     (oldest_idx)
+  );
+
+  always_comb begin
+    alloc_line_held = 1'b0;
+    for (int m = 0; m < NUM_MSHRS; m++) begin
+      replay_owed[m] = has_parked[m] && (state_q[m] == ST_REPLAY);
+      if (valid_q[m] && (entry_la[m] == tp_mshr_t2_alloc_la)) begin
+        alloc_line_held = 1'b1;
+      end
+    end
+  end
+
+  a_replay_in_parking_order :
+  assert property (@(posedge clk) disable iff (!rst_n) mshr_pool_replay_valid |-> replay_in_order)
+  else $error("replay out of parking order, repeated or not parked on its MSHR");
+
+  a_valid_while_ops_owed :
+  assert property (@(posedge clk) disable iff (!rst_n) valid_q == has_op)
+  else $error("MSHR valid without ops, or freed with ops parked or replaying");
+
+  a_owed_replay_loaded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (!mshr_pool_replay_valid && (replay_owed != '0)) |=> mshr_pool_replay_valid)
+  else $error("filled MSHR with parked ops offers no replay");
+
+  // The tag pipeline's side of the rules the proof assumes
+  a_alloc_line_not_held :
+  assert property (@(posedge clk) disable iff (!rst_n) tp_mshr_t2_alloc_valid |-> !alloc_line_held)
+  else $error("allocation for a line another MSHR holds");
+
+  a_park_entry_fresh :
+  assert property (@(posedge clk) disable iff (!rst_n) tp_mshr_t2_park_valid |-> park_fresh)
+  else $error("park of a pool entry already parked or replaying");
+
+  a_park_not_replay :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(tp_mshr_t2_park_valid && tp_mshr_t2_retire_valid))
+  else $error("park and replay retire in one cycle");
+
+  a_retire_oldest_replay :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    tp_mshr_t2_retire_valid |-> ((pipe_count != '0) && (tp_mshr_t2_retire_id == oldest_mshr) &&
+                                 (tp_mshr_t2_park_idx == oldest_idx)))
+  else $error("replay retire out of order or without a replay in flight");
+
+  a_replays_in_pipe :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (mshr_pool_replay_valid && pool_mshr_replay_ready) |->
+      ((pipe_count < PIPE_W'(PIPE_DEPTH)) || tp_mshr_t2_retire_valid))
+  else $error("more than three replays between T0 and T2");
+
 endmodule
 
 bind frb_mshr frb_mshr_chk u_frb_mshr_chk (
@@ -149,8 +236,10 @@ bind frb_mshr frb_mshr_chk u_frb_mshr_chk (
     .entry_la                 (entry_la),
     .tp_mshr_t2_alloc_valid   (tp_mshr_t2_alloc_valid),
     .tp_mshr_t2_alloc_id      (tp_mshr_t2_alloc_id),
+    .tp_mshr_t2_alloc_la      (tp_mshr_t2_alloc_la),
     .tp_mshr_t2_park_valid    (tp_mshr_t2_park_valid),
     .tp_mshr_t2_park_id       (tp_mshr_t2_park_id),
+    .tp_mshr_t2_park_idx      (tp_mshr_t2_park_idx),
     .tp_mshr_t2_retire_valid  (tp_mshr_t2_retire_valid),
     .tp_mshr_t2_retire_id     (tp_mshr_t2_retire_id),
     .mshr_pool_replay_valid   (mshr_pool_replay_valid),
