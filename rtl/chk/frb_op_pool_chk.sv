@@ -46,7 +46,10 @@ module frb_op_pool_chk
     input logic      [   POOL_W-1:0]                          load_idx,
     input logic      [  NUM_SRC-1:0]                          src_issue,
     input logic                                               maint_ready,
-    input logic                                               t0_drop
+    input logic                                               t0_drop,
+    input logic                                               maint_force,
+    input logic      [  NUM_SRC-1:0][$clog2(POOL_SIZE+1)-1:0] unissued_q,
+    input logic      [  NUM_SRC-1:0]                          dut_blocked_q
 );
 
   localparam int COUNT_W = $clog2(POOL_SIZE + 1);
@@ -252,6 +255,91 @@ module frb_op_pool_chk
       mshr_pool_replay_mshr
   ));
 
+  // Ops kept, in order, and the issue wait bound, also proved by the op_pool proof
+  localparam int WAIT_W = $clog2(NUM_SRC + 1);
+
+  logic                                   ref_pool_ok;
+  logic                                   ref_env_ok;
+  logic [POOL_SIZE-1:0]                   ref_busy;
+  logic [  NUM_SRC-1:0][     COUNT_W-1:0] ref_queued;
+  logic [  NUM_SRC-1:0][     COUNT_W-1:0] ref_unissued;
+  logic [  NUM_SRC-1:0]                   ref_blocked;
+  logic [  NUM_SRC-1:0]                   ref_waiting;
+  logic [  NUM_SRC-1:0][      WAIT_W-1:0] ref_passed_by;
+  logic [  NUM_SRC-1:0]                   req_take;
+  logic [  NUM_SRC-1:0]                   req_last;
+  logic                                   counts_match;
+  logic                                   wait_in_bound;
+
+  always_comb begin
+    counts_match  = 1'b1;
+    wait_in_bound = 1'b1;
+    for (int s = 0; s < NUM_SRC; s++) begin
+      req_take[s] = xbar_slc_req_valid[s] && slc_xbar_req_ready[s];
+      req_last[s] = xbar_slc_req_flit[s].last;
+      if ((count_q[s] != ref_queued[s]) || (unissued_q[s] != ref_unissued[s]) ||
+          (dut_blocked_q[s] != ref_blocked[s])) begin
+        counts_match = 1'b0;
+      end
+      if (ref_waiting[s] && (ref_passed_by[s] > WAIT_W'(NUM_SRC - 1))) begin
+        wait_in_bound = 1'b0;
+      end
+    end
+  end
+
+  frb_op_pool_ref u_pool_ref (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .req_take        (req_take),
+      .req_last        (req_last),
+      .alloc_idx       (free_idx),
+      .top_slc_issue_en(top_slc_issue_en),
+      .src_issue       (src_issue),
+      .maint_force     (maint_force),
+      .load_idx        (load_idx),
+      .replay_take     (mshr_pool_replay_valid && pool_mshr_replay_ready),
+      .replay_idx      (mshr_pool_replay_idx),
+      .t2_valid        (tp_pool_t2_valid),
+      .t2_idx          (tp_pool_t2_idx),
+      .t2_src          (tp_pool_t2_src),
+      .t2_replay       (tp_pool_t2_replay),
+      .t2_cancel       (tp_pool_t2_cancel),
+      .t2_wait_wbb     (tp_pool_t2_wait_wbb),
+      .mshr_freed      (mshr_pool_freed),
+      .wbb_freed       (wbb_tp_freed),
+      .done_valid      (da_pool_done_valid),
+      .done_idx        (da_pool_done_idx),
+      .pool_ok         (ref_pool_ok),
+      .env_ok          (ref_env_ok),
+      .busy            (ref_busy),
+      .queued_count    (ref_queued),
+      .unissued_count  (ref_unissued),
+      .blocked         (ref_blocked),
+      .waiting         (ref_waiting),
+      .passed_by       (ref_passed_by)
+  );
+
+  a_ops_kept_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n) ref_pool_ok)
+  else $error("op lost, duplicated or out of order, or entry taken twice");
+
+  a_busy_matches_ops :
+  assert property (@(posedge clk) disable iff (!rst_n) busy_q == ref_busy)
+  else $error("pool entries in use differ from the ops held");
+
+  a_source_counts_match :
+  assert property (@(posedge clk) disable iff (!rst_n) counts_match)
+  else $error("source FIFO counts differ from the ops queued");
+
+  a_issue_wait_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) wait_in_bound)
+  else $error("waiting source passed by more round-robin grants than the bound");
+
+  // The tag pipeline, MSHRs and data stage keep to the rules the proof assumes
+  a_neighbours_keep_entries :
+  assert property (@(posedge clk) disable iff (!rst_n) ref_env_ok)
+  else $error("replay, replay result or release of an entry in the wrong state");
+
 endmodule
 
 bind frb_op_pool frb_op_pool_chk u_frb_op_pool_chk (
@@ -298,5 +386,8 @@ bind frb_op_pool frb_op_pool_chk u_frb_op_pool_chk (
     .load_idx              (load_idx),
     .src_issue             (src_issue),
     .maint_ready           (src_ready[SRC_MAINT]),
-    .t0_drop               (t0_drop)
+    .t0_drop               (t0_drop),
+    .maint_force           (maint_force),
+    .unissued_q            (unissued_q),
+    .dut_blocked_q         (blocked_q)
 );
