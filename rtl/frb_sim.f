@@ -16,6 +16,7 @@ rtl/chk/frb_mem_if_chk.sv
 rtl/chk/frb_mshr_replay_ref.sv
 rtl/chk/frb_mshr_chk.sv
 rtl/chk/frb_op_pool_ref.sv
+rtl/chk/frb_op_pool_wait_ref.sv
 rtl/chk/frb_op_pool_chk.sv
 rtl/chk/frb_order_tracker_chk.sv
 rtl/chk/frb_regs_chk.sv

@@ -295,7 +295,6 @@ module frb_op_pool_chk
       .alloc_idx       (free_idx),
       .top_slc_issue_en(top_slc_issue_en),
       .src_issue       (src_issue),
-      .maint_force     (maint_force),
       .load_idx        (load_idx),
       .replay_take     (mshr_pool_replay_valid && pool_mshr_replay_ready),
       .replay_idx      (mshr_pool_replay_idx),
@@ -315,8 +314,17 @@ module frb_op_pool_chk
       .queued_count    (ref_queued),
       .unissued_count  (ref_unissued),
       .blocked         (ref_blocked),
-      .waiting         (ref_waiting),
-      .passed_by       (ref_passed_by)
+      .waiting         (ref_waiting)
+  );
+
+  frb_op_pool_wait_ref u_wait_ref (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .waiting    (ref_waiting),
+      .src_issue  (src_issue),
+      .maint_force(maint_force),
+      .cancel     (t2_cancel),
+      .passed_by  (ref_passed_by)
   );
 
   a_ops_kept_in_order :

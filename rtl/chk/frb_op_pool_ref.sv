@@ -3,8 +3,7 @@
 module frb_op_pool_ref
   import frb_pkg::*;
 #(
-    localparam int SEQ_W = $clog2(POOL_SIZE + 1),
-    localparam int WAIT_W = $clog2(NUM_SRC + 1)
+    localparam int SEQ_W = $clog2(POOL_SIZE + 1)
 ) (
     input logic clk,
     input logic rst_n,
@@ -17,7 +16,6 @@ module frb_op_pool_ref
     // Loads into T0: a source's op, or a replay taken from the MSHRs
     input logic                top_slc_issue_en,
     input logic [ NUM_SRC-1:0] src_issue,
-    input logic                maint_force,
     input logic [  POOL_W-1:0] load_idx,
     input logic                replay_take,
     input logic [  POOL_W-1:0] replay_idx,
@@ -40,8 +38,7 @@ module frb_op_pool_ref
     output logic [  NUM_SRC-1:0][SEQ_W-1:0] queued_count,
     output logic [  NUM_SRC-1:0][SEQ_W-1:0] unissued_count,
     output logic [  NUM_SRC-1:0]           blocked,
-    output logic [  NUM_SRC-1:0]           waiting,
-    output logic [  NUM_SRC-1:0][WAIT_W-1:0] passed_by
+    output logic [  NUM_SRC-1:0]           waiting
 );
 
   // Entry states: first flit in, queued at its source, past T2 (parked or in
@@ -65,7 +62,6 @@ module frb_op_pool_ref
   logic       [  NUM_SRC-1:0][POOL_W-1:0] open_idx_q;
   logic       [  NUM_SRC-1:0]             blocked_q;
   logic       [  NUM_SRC-1:0]             wait_wbb_q;
-  logic       [  NUM_SRC-1:0][WAIT_W-1:0] passed_by_q;
 
   logic [NUM_SRC-1:0] t2_retire;
   logic [NUM_SRC-1:0] t2_cancel_src;
@@ -211,7 +207,6 @@ module frb_op_pool_ref
   end
 
   assign blocked   = blocked_q;
-  assign passed_by = passed_by_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -222,7 +217,6 @@ module frb_op_pool_ref
       open_idx_q  <= '0;
       blocked_q   <= '0;
       wait_wbb_q  <= '0;
-      passed_by_q <= '0;
     end else begin
       for (int s = 0; s < NUM_SRC; s++) begin
         if (req_take[s] && req_last[s]) begin
@@ -247,13 +241,6 @@ module frb_op_pool_ref
           wait_wbb_q[s] <= t2_wait_wbb;
         end else if (wait_wbb_q[s] ? wbb_freed : mshr_freed) begin
           blocked_q[s] <= 1'b0;
-        end
-
-        // Count round-robin grants that pass a waiting source by
-        if (!waiting[s] || src_issue[s] || t2_cancel_src[s]) begin
-          passed_by_q[s] <= '0;
-        end else if ((src_issue != '0) && !maint_force) begin
-          passed_by_q[s] <= passed_by_q[s] + 1'b1;
         end
       end
     end
