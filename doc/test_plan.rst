@@ -330,11 +330,24 @@ Formal proofs
 ``make formal`` runs every SymbiYosys proof in ``formal/``, one ``.sby`` file
 each. A small wrapper module instantiates the unit, drives reset low in the
 first cycle only, holds the environment assumptions and states the properties
-as immediate or one-expression clocked assertions. All four proofs are full
-proofs (``mode prove``, ABC ``pdr``), not bounded checks. The target fails when
-a proof fails, errors, times out (240 s each) or ends undecided. Each property
-is also concurrent SVA in the unit's bound checker, so ``make test`` runs it
-in the simulator.
+as immediate or one-expression clocked assertions. Six of the eight are full
+proofs (``mode prove``), by ABC ``pdr`` or by induction of depth 1 with the
+Yices solver. Two, ``mshr_replay`` and ``op_pool``, are bounded checks
+(``mode bmc``): they show that no property fails within their depth of cycles
+from reset, and nothing beyond it. The target fails when a proof or check
+fails, errors, times out (240 s each, 480 s for the two bounded checks) or ends
+undecided. Each property is also concurrent SVA in the unit's bound checker,
+so ``make test`` runs it in the simulator.
+
+The MSHR unit and the op pool have no parameter for their number of entries,
+so their proofs run at full size: 16 MSHRs, 24 pool entries and five sources.
+Their wrappers hold the tag pipeline, the data stage, the memory interface and
+the sources as free inputs under the rules below. Each rule is also asserted
+where the neighbour's real outputs can be seen, in ``frb_mshr_chk``,
+``frb_op_pool_chk`` or ``frb_tag_pipe_chk``, so ``make test`` checks it. The
+references that number parked ops and queued ops
+(``frb_mshr_replay_ref``, ``frb_op_pool_ref``, ``frb_op_pool_wait_ref``) are
+shared by the checkers and the proofs.
 
 .. list-table::
    :header-rows: 1
@@ -381,9 +394,82 @@ in the simulator.
        acknowledges only ops it was given. 4 sets, slice 0. Checker:
        ``frb_maint_chk`` states the same rules at the controller's ports
        (``a_done_after_acks``, ``a_done_after_entries``, ``a_idle_quiet``)
+   * - ``mshr``
+     - ``frb_mshr``: no two valid MSHRs hold one line
+     - The tag pipeline allocates only a free MSHR, for a line that no valid
+       MSHR holds. 16 MSHRs, 4 sets, line addresses from eight values (three
+       low bits). Full proof, induction of depth 1. Checker:
+       ``frb_mshr_chk`` (``a_no_two_mshrs_one_line``; the rule as
+       ``a_alloc_free_entry`` and ``a_alloc_line_not_held``)
+   * - ``mshr_replay``
+     - ``frb_mshr``: each replay that MSHR m offers is the op parked on m next
+       after the last one the pool took, so parked ops replay once each, in
+       parking order, and no replay is invented; an MSHR is valid exactly
+       while it has an op parked or replaying, so none frees with a replay
+       owed; a filled MSHR with parked ops loads a replay at the next edge
+       when the replay register is empty
+     - An allocation takes a free MSHR for a line no valid MSHR holds and
+       parks its own op first; a merge parks on a valid MSHR; an op parks only
+       from a pool entry that is neither parked nor replaying; replays pass T0
+       to T2 in the order taken, at most three at a time, retire at T2 and
+       never park; the data stage and memory signal a victim or a fill beat
+       only to an MSHR that waits for it. Sizes as in ``mshr``. Bounded check,
+       10 cycles from reset, enough for an allocation, its fill, the first
+       replay and the parks made meanwhile. Checker: ``frb_mshr_chk``
+       (``a_replay_in_parking_order``, ``a_valid_while_ops_owed``,
+       ``a_owed_replay_loaded``; the rules as ``a_alloc_free_entry``,
+       ``a_alloc_parks_first``, ``a_alloc_line_not_held``,
+       ``a_park_entry_fresh``, ``a_park_not_replay``,
+       ``a_retire_oldest_replay``, ``a_replays_in_pipe``,
+       ``a_victim_expected``, ``a_beat_expected``), and
+       ``frb_tag_pipe_chk`` (``a_park_on_live_mshr``)
+   * - ``op_pool``
+     - ``frb_op_pool``: a first flit takes a free entry, at most one a cycle;
+       each op a source loads into T0 is its oldest op not yet issued since
+       the last cancel, and each op T2 retires or cancels is its source's
+       oldest op, so no op is lost, duplicated or reordered; the entries in
+       use are exactly those of the ops held; each source's queued and
+       unissued counts and its blocking agree with the ops held
+     - The second flit of a two-flit op is its last; ``top_slc_issue_en``
+       stays high once set; T1 and T2 are modelled, with holds that stop T0
+       and T2 cancels that kill the source's younger ops in T0 and T1
+       (replays excepted); the MSHRs replay only a parked op and hold the
+       offer until it is taken; the data stage releases only an op it was
+       given. Hints, T0 readiness, T2 outcomes and wake-ups are otherwise
+       free. 24 entries and five sources. The header and write-data RAMs are
+       left out, because no property reads them, and the modelled T1 takes an
+       op's source from the reference. Bounded check, 8 cycles from reset,
+       enough for ops of several sources to pass T2 or be cancelled. Checker:
+       ``frb_op_pool_chk`` (``a_ops_kept_in_order``, ``a_busy_matches_ops``,
+       ``a_source_counts_match``; the rules as ``a_second_flit_last``,
+       ``a_issue_en_held``, ``a_replay_stable`` and
+       ``a_neighbours_keep_entries``)
+   * - ``op_pool_wait``
+     - ``frb_op_pool``: a source that has an op to issue and is not blocked
+       is loaded into T0 before the issue arbiter has given four round-robin
+       grants to other sources
+     - None beyond reset. Each source's ready term (an op to issue and not
+       blocked) is cut free, so the proof covers any list behaviour; the
+       checker's ``a_source_counts_match`` ties the term to the ops held. Full
+       proof, induction of depth 1. Checker: ``frb_op_pool_chk``
+       (``a_issue_wait_bound``)
 
-The four proofs take about 90 s on one core, most of it ``wbb``. They run
-one after another, and ``make formal`` writes each log to ``build/formal``. Each was
+The wait bound follows from the arbitration rules of *Fribourg-LLC
+architecture*, section Op pool and arbitration. MSHR replays take first call,
+and a maintenance slot is forced once 15 loads have passed a waiting
+maintenance source by. Every other load goes round-robin over the five
+sources, and the arbiter's pointer moves past the source it granted. A source
+that keeps its request is therefore reached after at most NUM_SRC - 1 = 4
+grants to others. Replays and forced maintenance slots come on top of these
+four, as does any cycle in which T0 is held, so the bound is counted in
+round-robin grants rather than cycles.
+
+The last run of ``make formal`` took 279 s on one core, on a machine shared
+with other jobs: ``fifo`` 2 s, ``maint`` 2 s, ``maint_walker`` 5 s, ``mshr``
+11 s, ``mshr_replay`` 174 s, ``op_pool`` 23 s, ``op_pool_wait`` 1 s and
+``wbb`` 61 s. Under heavier load an earlier run took 428 s, 222 s of it
+``mshr_replay``. The proofs run one after another, and ``make formal`` writes
+each log to ``build/formal``. The first four were each
 shown to fail with a one-line fault planted in a copy of ``rtl/``: a FIFO read
 pointer that wraps one entry late, a write-back entry that forgets its older
 entries of the same line, a B that frees every entry, same-cycle maintenance
@@ -391,9 +477,27 @@ arrivals queued in reverse origin order, an idle controller that waits while
 commands arrive, and a walker that skips its write-back snapshot or finishes
 with one acknowledgement open.
 
-The MSHRs, the op pool, the order tracker and the atomic unit have no proof
-yet. One MSHR per line is decided by the tag pipeline's allocation, so a
-proof of the MSHR unit alone would only restate its assumption.
+Three faults were planted the same way for the new proofs. With an issue
+arbiter whose round-robin pointer never advances, the induction of
+``op_pool_wait`` fails, so ``make formal`` fails, and ``a_issue_wait_bound``
+fires in ``op_pool_random`` and ``op_pool_replay_bursts``. With an MSHR that
+no longer makes an op parked in the cycle that pops its last unsent op the
+new head, ``mshr_replay`` passes, because the fault first shows in the
+eleventh cycle. A check of depth 11 finds it, but on the correct design that
+check did not finish within 600 s. In the simulator ``a_replay_in_parking_order``,
+``a_valid_while_ops_owed`` and ``a_owed_replay_loaded`` fire in
+``slice_random``, while ``slice_parked_writes`` and ``slice_mshr_full``
+still pass. With a cancel that no longer returns the source's issue pointer
+to its head, ``op_pool`` fails in its eighth cycle, and ``a_ops_kept_in_order``
+fires in six of the eight op pool tests, beside older assertions.
+
+One MSHR per line is decided by the tag pipeline's allocation, so the
+``mshr`` proof shows only that the unit keeps the line of each entry
+unchanged while the entry is valid. The list properties of ``mshr_replay`` and
+``op_pool`` were also tried as full proofs, by induction with invariants of
+the lists' shape. The induction steps did not finish within 400 s each on
+this machine, so they are bounded checks for now. The order tracker and the
+atomic unit have no proof yet.
 
 Status
 ======

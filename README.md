@@ -54,7 +54,7 @@ make lint elab mutants formal coverage test
 | `make lint` | Verilator `-Wall` and slang on the full-size block and on the 64-set layout size |
 | `make test` | Every self-checking test in `dv/*/tests.txt` and `dv/unit/*/tests.txt`, in the simulator and then in Verilator, with assertions on and a random start state; tests in `dv/known_failures.txt` are reported as expected failures |
 | `make elab` | Synthesis reads the whole design and fails on a latch, a combinational loop, or an undriven or multiply driven net |
-| `make formal` | SymbiYosys proofs of `formal/*.sby` at small sizes: FIFO order, write-back buffer ordering and ownership, maintenance completion order, start bound and write-back drain. Any failed, timed-out or undecided proof fails |
+| `make formal` | SymbiYosys proofs of `formal/*.sby` at small sizes: FIFO order, write-back buffer ordering and ownership, maintenance completion order, start bound and write-back drain, one MSHR per line, the op pool's issue wait bound; bounded checks of MSHR replay order (10 cycles) and op pool order (8 cycles). Any failed, timed-out or undecided proof or check fails |
 | `make mutants` | Runs the deliberate test bugs of `dv/mutants/mutants.tsv`, each on a copy of `rtl/`, against its test |
 | `make coverage` | Runs every test of `make test` in Verilator with line and branch coverage and every flop started at zero, then reports the covered points of each file in `rtl/` (in `build/coverage/`). It fails below 90%. Exclusions and their reasons are in `dv/coverage_waivers.txt`, which holds none today |
 | `make synth` | Full-size synthesis to ASAP7 with the SRAM macros: flops per slice and per block, worst paths (in `build/synth/`) |
@@ -80,7 +80,7 @@ The tools behind each step and their versions are described in
 | Worst setup slack at 400 MHz, slow corner, synthesis layout estimate | not negative | +87.6 ps | `make synth` |
 | Line coverage of the RTL | at least 90% | 99.8%, 605 of 606 points, none waived | `make coverage` |
 | Branch coverage of the RTL | at least 90% | 99.9%, 849 of 850 points, none waived | `make coverage` |
-| Formal proofs at small sizes | every one proved, none bounded or undecided | 4 of 4 proved, 81 s on one core | `make formal` |
+| Formal proofs at small sizes | every one proved, none bounded or undecided | 6 of 8 proved; 2 bounded checks passed (`mshr_replay` 10 cycles, `op_pool` 8 cycles), target not met; 279 s on one core | `make formal` |
 | Deliberate test bugs killed | every one, at most two waived | 39 of 40 killed, 1 survived and waived (row 13, reason in `dv/mutants/waivers.txt`) | `make mutants` |
 | Message protocol model | no error | 7,814,388 states, no error | `make model` |
 | Pipeline protocol model | no error | 2,602,653 states, no error | `make model` |
@@ -94,7 +94,10 @@ again since.
 
 - `top_fill_bandwidth` fails: fills reach 12.3 GB/s against the required 16 GB/s, because the 256-bit memory read channel caps fills at 12.8 GB/s at 400 MHz.
 - Place and route, the equivalence check of the routed netlist and gate-level simulation have not been run, and their make targets do not exist yet.
-- Formal proofs cover the FIFO, the write-back buffer and the maintenance controller and walkers only; the MSHRs, op pool, order tracker and atomic unit have none.
+- Formal proofs cover the FIFO, the write-back buffer, the maintenance controller and walkers, one MSHR per line and the op pool's issue wait bound. MSHR replay order and op pool order are bounded checks only (`mshr_replay` to 10 cycles, `op_pool` to 8 cycles from reset), because their induction steps did not finish within 400 s. At 10 cycles `mshr_replay` misses a planted fault that first shows in the eleventh cycle (the slice checker catches it in `slice_random`). The order tracker and atomic unit have no proof.
+- One MSHR per line is proved only under the tag pipeline's allocation rule (`a_alloc_line_not_held`), which is checked in simulation, not proved.
+- The op pool's issue wait bound is counted in round-robin grants: a waiting source is loaded before four grants to other sources, but replays, forced maintenance slots and T0 holds add cycles that the bound does not limit.
+- The `op_pool` check takes each op's source in the modelled tag pipeline from its reference, not from the header RAM, so it does not cover the header RAM's contents.
 - Timing is known only from the synthesis layout estimate. Its worst path (+87.6 ps) runs through the APB read multiplexer from `apb_penable` to `apb_prdata`. Before wide nets are buffered, synthesis reports -339 ps; these paths have not been shortened further.
 - The order tracker leaves a beat read from its slot RAM in the RAM's output register until the R register is free. The register-file models hold read data until the next read, but the macros' Liberty files do not state it.
 - No write-back entry is reserved for a maintenance op at issue. The slice cancels a CLEAN or CLEAN_INVALIDATE that finds no free entry and blocks the maintenance source, so the retire of a fully dirty bank lowers the digest rate to 0.738 a cycle while it runs (`top_perf_swap`).
