@@ -11,7 +11,7 @@ SIM_F := rtl/frb_sim.f
 LAYOUT_SETS := 64
 TEST_LISTS := $(wildcard dv/*/tests.txt dv/unit/*/tests.txt)
 FORMAL_PROOFS := $(wildcard formal/*.sby)
-FORMAL_TOOLS := sby yosys yosys-abc
+FORMAL_TOOLS := sby yosys yosys-abc yosys-smtbmc yices-smt2
 
 .DEFAULT_GOAL := all
 
