@@ -1152,8 +1152,7 @@ Event counters
    * - ``CNT_DIGEST_DROP``
      - Digests dropped because they were late or the engine was disabled
    * - ``CNT_UPDATE_DROP``
-     - Row updates dropped because their line could not be allocated or its
-       fill failed
+     - Row updates dropped because the fill of their line failed
 
 A line operation is one line visit of an AXI burst, one row update or one
 stash record line. An operation that is retried inside the block is counted
@@ -1326,8 +1325,10 @@ byte count of zero gives an update that leaves the counter unchanged.
 
 Each of the four row updates is applied exactly once. A row update whose line
 is not resident allocates it in the bank's partition and fills it from
-memory. If it cannot allocate because the partition's mask is zero, or its
-fill fails, the update is dropped and counted in ``CNT_UPDATE_DROP``.
+memory. If its fill fails, the update is dropped and counted in
+``CNT_UPDATE_DROP``. A row update never meets an empty mask, because ARM is
+refused on one and ``PART_MASKp`` refuses to empty the partition of a slot
+that is not IDLE.
 
 Epochs and slots
 ================
@@ -1701,8 +1702,8 @@ Errors
      - The visit fails: SLVERR on its R beats, or on the burst's B, and that
        line does not change. Other visits of the burst are performed.
    * - Miss in a partition whose mask is zero, on a sketch update
-     - The update is dropped, counted in ``CNT_UPDATE_DROP``, and
-       ``IRQ_STATUS.UPDATE_DROP`` is set
+     - Unreachable while ARM and ``PART_MASKp`` refuse an empty mask for the
+       partition of a slot that is not IDLE
    * - Fill answered with SLVERR or DECERR
      - The line is not installed. Every operation that was waiting for the
        fill completes with SLVERR (an AXI visit) or is dropped and counted (a
