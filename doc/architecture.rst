@@ -314,7 +314,8 @@ T2 outcomes
        dirty victim before writing the new line.
    * - Error completion
      - Miss in a partition with an empty mask. The op goes to the data stage
-       to be answered with SLVERR.
+       to be answered with SLVERR. A SKETCH op cannot reach this case, because
+       its slot's partition mask cannot be emptied (see `Register block`_).
    * - Cancel
      - No free MSHR, every allowed way pending, a dirty victim or a CLEAN
        without a free write-back entry, or a MAINT op on a pending line.
@@ -675,12 +676,11 @@ partition's mode into the slot, hands a ZERO by range over the bank to the
 same origin and leaves the slot CLEARING until the done pulse. The range of a
 bank is ``[B/64, B/64 + 4 * L * 2^K / 64)`` in lines.
 
-Note that the digest that starts a swap completes its handshake before it
-waits, where *Fribourg-LLC interface*, section Digests, has it wait at the
-port with ``dig_tready`` low. Deciding at the port would put the 16-bit epoch
-compare on a path from ``dig_tdata`` to ``dig_tready``, and the port delays of
-the constraints leave no time for it. No later digest passes the held one,
-``SWAP_WAIT`` reads as specified, and a held digest is dropped and counted
+The digest that starts a swap completes its handshake before it waits, as
+*Fribourg-LLC interface*, section Digests, specifies. Deciding at the port
+would put the 16-bit epoch compare on a path from ``dig_tdata`` to
+``dig_tready``, and the port delays of the constraints leave no time for it.
+No later digest passes the held one, and a held digest is dropped and counted
 when you clear ``ENABLE``.
 
 Flop count
@@ -690,7 +690,7 @@ Counted from the structures above, the engine holds about 1,990 flops outside
 its queues: 1,664 for the active seeds, 65 for the input register, 115 for
 the hash stage and about 150 for the registers and slots. The four queues take
 968 more (four entries of 59 bits and their pointers a slice), which the
-flop table under `Budgets`_ counts with the slices.
+flop table under `Budgets`_ counts with the engine.
 
 Counter address in software
 ---------------------------
@@ -872,9 +872,10 @@ high in every cycle of the access phase, and the engine answers ready, data
 and error in the same cycle. ``apb_pready`` follows the engine's ready, which
 only ``SLOT_DATA`` holds low. Events of the slices and engines are registered
 once before they reach the counters and ``IRQ_STATUS``. The tag pipeline
-registers its hit, miss and drop events once more, and the MSHRs their fill
-error event, so that neither a T2 decision nor a fill beat reaches an output
-of the slice. These events are counted a cycle later.
+registers its hit, miss and drop events once more, the MSHRs their fill
+error event and the write-back buffer its write-back and write-back error
+events, so that no T2 decision, fill beat or B response reaches an output of
+the slice. These events are counted a cycle later.
 
 A ``PART_MASKp`` write that would leave the mask empty is refused when an
 engine's own maintenance command may still need the partition. The stash
@@ -1053,8 +1054,8 @@ Flops
 The limit is 12,000 flops a slice outside the macros, read both as each slice
 instance and as the whole block divided by four. ``make synth`` reports both,
 and the per-unit figures below come from its report (``build/synth/flops.txt``)
-for the complete block. It gives 8,521 to 8,526 flops for the slice instances
-and 11,608 for the whole block divided by four, both under the limit. The
+for the complete block. It gives 8,527 to 8,532 flops for the slice instances
+and 11,614 for the whole block divided by four, both under the limit. The
 slice lines give slice 0.
 
 .. list-table::
@@ -1081,10 +1082,10 @@ slice lines give slice 0.
      - 387
    * - Write-back buffer and slice control
      - 1,650
-     - 666
+     - 668
    * - Slice total
      - 9,850
-     - 8,521
+     - 8,527
    * - Order trackers, 2 x (32 read slots, 16 write entries, R register
        and beat register)
      - 4,100
@@ -1120,7 +1121,7 @@ slice lines give slice 0.
      - 3,084
    * - Slice with its share of the shared units
      - 12,393
-     - 11,608
+     - 11,614
 
 The first plan counted the sketch queues and the walkers in the slice. They
 are built in the sketch engine and the maintenance controller, so the slice's
@@ -1128,7 +1129,7 @@ last line holds only the write-back buffer. The MSHRs
 exceed their estimate by 518 flops and have not been cut. An ingress unit holds more than its estimate,
 chiefly the burst state of both channels, the visit register of the read
 splitter and the held header of the second flit. The margin to the limit is
-516 flops a slice. The cuts left for later are the read-slot fields used only
+386 flops a slice. The cuts left for later are the read-slot fields used only
 when R is sent, which can move into the slot RAM once the first beat of a slot
 is issued a cycle after its fields are read, and the active H3 matrices, which
 can be read from a RAM instead of flops.
