@@ -132,8 +132,8 @@ the interrupt. ``tb_regs_header`` checks the C header of the register map.
    * - Test
      - Case
    * - ``ports_latency``
-     - One cycle from AR handshake to read flit, one from slice response to
-       RVALID
+     - At most two cycles from AR handshake to read flit, and one from slice
+       response to RVALID
    * - ``ports_directed``, ``ports_directed_backpressure``
      - WRAP revisit, narrow, unaligned, FIXED, 4 KiB crossing, address wrap,
        refused bursts and atomic encodings, the second with stalls and errors
@@ -367,7 +367,10 @@ table because their lines were gone), and rows 33 to 42 were added by a later
 draw from the atomic unit, the sketch and stash engines and maintenance. A bug counts as killed only when the testbench
 reports an error. A build error or a wall-clock time-out is not a kill. The
 last run of ``make mutants`` killed 39, and row 13 survived. It is waived with
-its reason in ``dv/mutants/waivers.txt``.
+its reason in ``dv/mutants/waivers.txt``. That run was made on an earlier
+design, before the RAM re-reads, the engine partition refusals, ranges ending
+at 2^40 and the registered slice events, and ``make mutants`` has not been run
+on the rows as they are now anchored.
 
 Gate-level simulation
 =====================
@@ -436,7 +439,7 @@ Every other netlist run prints the same summary without judging it.
      - Reset held 8 cycles with the clock running, released, walk and
        accesses, then a second reset with accesses right after the walk.
        Known outputs judged (``+known_outputs``)
-     - fails
+     - passes
    * - ``gls_mix_short``
      - ``top_mix_short``
      - A short mix of reads, writes and atomics from both ports, with
@@ -457,32 +460,27 @@ Every other netlist run prints the same summary without judging it.
 
 The netlist runs are the RTL tests at full length, except that
 ``top_mix_short`` is short by design. The status column gives the result of
-the last ``make gls`` run, which took 6 min 58 s on two jobs, on a machine
-shared with other jobs, with a netlist that ``make synth`` had written in
-1 min 56 s. The runs took 74 s (``gls_reset_known``, 2,431 cycles), 91 s
-(``gls_mix_short``, 2,857 cycles), 136 s (``gls_reset_mid``, 7,073 cycles),
-237 s (``gls_random``, 13,900 cycles) and 207 s (``gls_amo_random``, 20,343
-cycles). In the three runs that time the walk after a second reset
-(``gls_reset_known``, ``gls_reset_mid`` and ``gls_amo_random``),
-``STATUS.INIT_DONE`` first read as set 513 cycles after the release, as in
-the RTL runs.
+the last ``make gls`` run, which took 6 min 20 s on two jobs, synthesis
+included, on a machine shared with other jobs. The runs took 12 s
+(``gls_reset_known``, 2,431 cycles), 34 s (``gls_mix_short``, 2,857 cycles),
+78 s (``gls_reset_mid``, 7,073 cycles), 123 s (``gls_random``, 13,900
+cycles) and 170 s (``gls_amo_random``, 20,343 cycles). In the three runs that
+time the walk after a second reset (``gls_reset_known``, ``gls_reset_mid``
+and ``gls_amo_random``), ``STATUS.INIT_DONE`` first read as set 513 cycles
+after the release, as in the RTL runs.
 
-``gls_reset_known`` is listed in ``dv/known_failures.txt``. On the netlist,
 ``BRESP``, ``RRESP`` and ``RLAST`` of both subordinate ports and the memory
-port's ``WLAST`` are unknown in reset and after it, until the register or
-queue entry that drives them is first written. ``RRESP`` and ``RLAST`` come
-from the order tracker's R register and ``BRESP`` from its B queue, neither
-of which is reset, and ``WLAST`` from the memory interface's W register,
-which is not reset either. These seven were unknown in all five runs, and
-every other output in the table was known at every sampled edge of them. In a
-copy of ``rtl/`` with the seven outputs gated by their valid signals,
-``gls_reset_known`` found no unknown output.
+port's ``WLAST`` are driven low while their channel offers no beat, because
+the order tracker's R register and B queue and the memory interface's W
+register have no reset. Every output in the table was known at every sampled
+edge of all five runs. ``gls_reset_known`` is still listed in
+``dv/known_failures.txt`` from before that change, so ``make gls`` reports it
+as an unexpected pass.
 
-The netlist runs take the macro models as they are. Today's models hold read
-data until the next read. A probe with models whose read data is unknown on a
-cycle after one without a read fails ``top_mix_short`` at cycle 1,060, on the
-netlist and in an RTL run from unknown values alike, because the block relies
-on held read data (see the README's known issues).
+The netlist runs take the macro models as they are. They give read data in
+the cycle after a read only, and unknowns after a cycle without a read (see
+*Fribourg-LLC architecture*, section RAMs), so the netlist runs exercise the
+RAM re-reads as the RTL runs do.
 
 Formal proofs
 =============
@@ -585,9 +583,10 @@ from the neighbour's own checker.
        the watched one. Reference ``frb_trk_watch_ref``, shared with
        ``frb_order_tracker_chk`` (``a_r_watched_beat``)
 
-The seven proofs took 231 s in the last run of ``make formal``, one after
-another on one core: ``wbb`` 81 s, ``cb`` 73 s, ``tracker`` 45 s,
-``cb_entries`` 14 s, ``maint_walker`` 13 s, ``fifo`` 3 s and ``maint`` 2 s.
+All seven passed in the last run of ``make formal``, which took 240 s, one
+proof after another on one core of a machine shared with other jobs:
+``wbb`` 88 s, ``tracker`` 61 s, ``cb`` 50 s, ``maint_walker`` 24 s,
+``cb_entries`` 11 s, ``fifo`` 3 s and ``maint`` 3 s.
 ``make formal`` writes each log to ``build/formal``. Each of the first four was
 shown to fail with a one-line fault planted in a copy of ``rtl/``: a FIFO read
 pointer that wraps one entry late, a write-back entry that forgets its older
@@ -617,9 +616,27 @@ Status
 
 The status column of the tables below gives the result of the last full run
 of every test list that ``make test`` runs, in the simulator and in Verilator.
-All 390 runs of the 195 listed tests were made, 86 top-level, 43 slice and 66
-unit tests in each simulator, and 388 passed. The two failures are the known
-failure below, in each simulator.
+That run was made on an earlier design, before the slice's hit, miss, drop,
+fill error and write-back events were registered and before RESP, LAST and
+WLAST were driven low without a beat, and before ``top_mix_short`` and the
+five ``slice_pm_cb_*`` tests were listed. All 390 runs of the 195 tests then
+listed were made, 86 top-level, 43 slice and 66 unit tests in each simulator,
+and 388 passed. The two failures are the known failure below, in each
+simulator.
+
+On the current design, 30 tests were run on their own with
+``dv/run_tests.sh --filter``, in the simulator and in Verilator: the six new
+ones and every test whose measured figure this plan or *Fribourg-LLC
+architecture* gives (``top_hit_latency``, ``top_reset_access``,
+``top_fill_bandwidth``, the four ``top_perf_*`` tests, ``maint_rate``, both
+``op_pool_pair_rate`` tests, ``sketch_rate``, ``stash_rate``,
+``stash_rate_slow_ack``, ``ports_latency``, the four ``ports_stream_*``
+tests, ``top_amo_mode``, ``top_amo_hot``, ``top_streams``,
+``top_maint_wb_wait``, ``top_maint_wb_order`` and ``top_regs_map``). All
+passed except ``top_fill_bandwidth``. Every figure matched the one given
+here except the mode split of ``top_amo_mode``, which is printed and not
+judged and is given here from this run. The other 171 tests have not been run
+on the current design.
 
 .. list-table::
    :header-rows: 1
@@ -697,8 +714,8 @@ AXI ports and ordering
      - passes
    * - Ingress and tracker delay
      - ``ports_latency``
-     - One cycle from AR handshake to read flit, one cycle from slice
-       response to RVALID
+     - At most two cycles from AR handshake to read flit, one cycle from
+       slice response to RVALID
      - passes
    * - Outstanding limits of 32 read visits and 16 write bursts a port
      - none
@@ -1036,7 +1053,7 @@ Protocol-model counterexamples
 
 *Fribourg-LLC protocol models*, section Directed tests, turns each
 counterexample of its planted faults into a directed test. All of them are
-slice tests except M3, which is checked at the top level.
+slice tests except M3, which is also checked at the top level.
 
 .. list-table::
    :header-rows: 1
@@ -1059,6 +1076,35 @@ slice tests except M3, which is checked at the top level.
      - ``top_maint_pending``
      - INVALIDATE or CLEAN_INVALIDATE of a pending line beside two same-ID
        writes, both answered OKAY, later reads against the model
+     - passes
+   * - PC1, PC5
+     - ``slice_pm_cb_inval``
+     - An INVALIDATE right behind an ATOMIC drops the entry and the dirty
+       line, the next read refills from memory, one fill
+     - passes
+   * - PC3
+     - ``slice_cb_displace``
+     - Every op on a displaced line sees its last update
+     - passes
+   * - PC4
+     - ``slice_pm_cb_clean``
+     - Memory holds the line after each CLEAN, the read after displacement
+       returns it, one fill
+     - passes
+   * - PC6, MC3, M3
+     - ``slice_pm_cb_maint_pending``
+     - Maintenance on a line with an ATOMIC's fill pending is answered only
+       after the fill, both updates applied once
+     - passes
+   * - PC7, MC1
+     - ``slice_pm_cb_evict``
+     - The eviction of a dirty buffered line writes back the update, and the
+       refill returns it
+     - passes
+   * - PC8, MC4
+     - ``slice_pm_cb_clean_victim``, ``slice_cb_victim``
+     - A clean buffered victim frees its entry with no write-back, and the
+       next read of the other line returns memory's data
      - passes
    * - P1, P4, P7
      - ``slice_pm_p147``
@@ -1114,6 +1160,10 @@ with every test, which does not count them.
 
 The last ``make coverage`` run hit all 94 points. Line coverage of the RTL
 was 100% (605 of 605 points) and branch coverage 100% (848 of 848 points).
+That run was made on an earlier design, before the slice's hit, miss, drop,
+fill error and write-back events were registered and before RESP, LAST and
+WLAST were driven low without a beat, which add lines and branches, so the
+figures and the test columns below are from that design.
 Three points on two lines are waived in ``dv/coverage_waivers.txt``, with
 their reasons: both arms of the MSHR list-read guard, whose else arm needs a
 pool index that the op pool never issues, and the default arm of the stash
@@ -1476,8 +1526,9 @@ tests check results and AtomicLoad old values through the model.
 
 Where atomics from both ports meet on one counter, the test reads the counter
 back at the end and accepts it when some order of its atomics gives that value.
-In the last run ``top_amo_mode`` saw 21 atomics take the old mode and 75 the
-new one, and ``top_amo_hot`` counted 2,976 hits and 25 misses.
+In the last run ``top_amo_mode`` saw 58 atomics take the old mode and 38 the
+new one (81 and 15 in Verilator), and ``top_amo_hot`` counted 2,976 hits and
+25 misses.
 
 Sketch engine
 -------------
@@ -1772,9 +1823,9 @@ Gaps in the checks
 ------------------
 
 * No test checks the limits of 32 read visits and 16 write bursts a port.
-* The top-level model checks data byte by byte, so it would not see a read
-  that mixes two writes within one line visit. The slice reference checks
-  this only in part.
+* The slice reference checks only in part that a read does not mix two
+  writes within one line visit. The top-level model checks every read visit
+  as a whole, but the memory images of the maintenance checks byte by byte.
 * The slice reference stops checking reads of a line once a write-back of it
   has failed, and leaves the line out of the final memory comparison.
   ``slice_wb_err`` checks the read after a failed write-back directly.
