@@ -140,8 +140,8 @@ Each clock does the following, in the order of the RTL:
 Results
 -------
 
-The figures below were measured with ``make model`` (``THREADS=2``) on a
-shared build machine that was heavily loaded at the time, so allow for the
+The figures below were measured in the last run of ``make model``
+(``THREADS=2``) on a build machine shared with other jobs, so allow for the
 load when you read the times. The time includes Rumur's liveness proof, which
 runs on one thread after the search.
 
@@ -157,17 +157,18 @@ runs on one thread after the search.
    * - ``frb_slice_msg``
      - 6,948,976
      - 18,055,222
-     - 226 s
+     - 142 s
      - no error
    * - ``frb_slice_pipe``
      - 4,352,336
      - 11,017,661
-     - 189 s
+     - 141 s
      - no error
 
-Both models were cut down to stay under five minutes. The message model with
-FULL writes among its kinds explored 12,060,561 states in 342 seconds on two
-threads, with no error, so FULL writes were taken out of it. The pipeline model keeps them.
+Both models were cut down to stay under five minutes. In an earlier run of a
+copy of the extended message model with FULL writes among its kinds, it
+explored 12,060,561 states in 342 seconds on two threads, with no error, so
+FULL writes were taken out of it. The pipeline model keeps them.
 Before the buffer was added, the message model with three lines had passed
 eight million states after 100 seconds without finishing, and the pipeline
 model with two ops on each source had passed 112 million states after ten
@@ -465,12 +466,13 @@ is checked by the slice testbench's exact reference, which takes memory's
 copy of the line when the INVALIDATE is answered, so a test that invalidates
 a line must not leave a write-back of it open.
 
-The new tests pass on the RTL in the simulator and in Verilator. They were
-run with ``dv/run_tests.sh --filter`` on their own, the whole slice list was
-then run in the simulator with no failure, and ``make test`` runs them with
-the rest. To show that each can fail, the rule of its case was
-removed in a copy of ``rtl/`` (a deliberate test fault, never part of the
-design), and the test was run on the copy in the simulator:
+The new tests pass on the current RTL in the simulator and in Verilator, run
+on their own with ``dv/run_tests.sh --filter``. The whole slice list was run
+with them in the simulator with no failure on an earlier design, before the
+slice's events were registered, and ``make test`` runs them with the rest.
+To show that each can fail, the rule of its case was removed in a copy of
+``rtl/`` (a deliberate test fault, never part of the design), and the test
+was run on the copy in the simulator:
 
 .. list-table::
    :header-rows: 1
