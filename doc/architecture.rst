@@ -1054,8 +1054,8 @@ Flops
 The limit is 12,000 flops a slice outside the macros, read both as each slice
 instance and as the whole block divided by four. ``make synth`` reports both,
 and the per-unit figures below come from its report (``build/synth/flops.txt``)
-for the complete block. It gives 8,527 to 8,532 flops for the slice instances
-and 11,614 for the whole block divided by four, both under the limit. The
+for the complete block. It gives 8,530 to 8,532 flops for the slice instances
+and 11,615 for the whole block divided by four, both under the limit. The
 slice lines give slice 0.
 
 .. list-table::
@@ -1082,10 +1082,10 @@ slice lines give slice 0.
      - 387
    * - Write-back buffer and slice control
      - 1,650
-     - 668
+     - 672
    * - Slice total
      - 9,850
-     - 8,527
+     - 8,531
    * - Order trackers, 2 x (32 read slots, 16 write entries, R register
        and beat register)
      - 4,100
@@ -1121,7 +1121,7 @@ slice lines give slice 0.
      - 3,084
    * - Slice with its share of the shared units
      - 12,393
-     - 11,614
+     - 11,615
 
 The first plan counted the sketch queues and the walkers in the slice. They
 are built in the sketch engine and the maintenance controller, so the slice's
@@ -1129,7 +1129,7 @@ last line holds only the write-back buffer. The MSHRs
 exceed their estimate by 518 flops and have not been cut. An ingress unit holds more than its estimate,
 chiefly the burst state of both channels, the visit register of the read
 splitter and the held header of the second flit. The margin to the limit is
-386 flops a slice. The cuts left for later are the read-slot fields used only
+385 flops a slice. The cuts left for later are the read-slot fields used only
 when R is sent, which can move into the slot RAM once the first beat of a slot
 is issued a cycle after its fields are read, and the active H3 matrices, which
 can be read from a RAM instead of flops.

@@ -216,8 +216,8 @@ Every named test is run by ``make test``.
      - Strobes and fields used after T2 go in RAM. Only the active slot's
        seeds stay in flops, and the other slot's are copied from a register
        file at the swap.
-     - ``make synth`` flop report on the complete block: 8,527 flops for the
-       largest slice instance and 11,480 for the whole block divided by four,
+     - ``make synth`` flop report on the complete block: 8,532 flops for the
+       largest slice instance and 11,615 for the whole block divided by four,
        both under the limit of 12,000. The op pool takes 387.
    * - 14
      - With every MSHR busy, a cancelled ingress op re-issues on every
@@ -294,12 +294,16 @@ Every named test is run by ``make test``.
        moved on. A STASH parked behind a read whose fill failed was dropped
        under the failed-fill rule, and its record was lost.
      - high
-     - A write that leaves an enabled ring's partition with an empty mask, or
-       enables a ring on one, is refused with PSLVERR. A STASH parked on a
-       failed fill still writes and validates its whole line.
+     - A write that leaves the ring's partition with an empty mask while the
+       ring is enabled, its zeroing runs or a record is still being written,
+       or that enables a ring on one, is refused with PSLVERR (row F1 extends
+       this to records under way at a disable). A STASH parked on a failed
+       fill still writes and validates its whole line.
      - ``regs_directed`` (the refused ``PART_MASK`` write) and ``stash_regs``
        (the refused enable) test the units. ``top_regs_map`` checks both
        refusals at the top level, and that the mask is kept.
+       ``top_part_mask_engines`` checks the refusal while the ring is enabled
+       and while its zeroing runs after a disable.
        ``slice_cb_fill_err`` parks two atomics and a sketch update, then a
        STASH, then an atomic, a sketch update and a READ on a line whose fill
        fails. The ops ahead of the STASH answer SLVERR, with the sketch update
@@ -402,8 +406,8 @@ Every named test is run by ``make test``.
        checked against the synthesis report. The estimate was over the
        limit, and the ingress units and order trackers were cut.
      - ``make synth`` flop report per unit, given beside each estimate in
-       *Fribourg-LLC architecture*, section Flops. The shared units take 2,955
-       flops a slice, and a slice with its share 11,480.
+       *Fribourg-LLC architecture*, section Flops. The shared units take 3,084
+       flops a slice, and a slice with its share 11,615.
    * - R6
      - A core READ misses a ring line and parks, a STASH merges behind it,
        and the fill fails. The STASH makes the line valid and
