@@ -1,5 +1,6 @@
-Protocol models
-===============
+=============================
+Fribourg-LLC protocol models
+=============================
 
 The slice's miss handling and its coalescing buffer are checked by two Murphi
 models. The message model treats the tag pipeline's decision as one atomic
