@@ -13,7 +13,7 @@ TEST_LISTS := $(wildcard dv/*/tests.txt dv/unit/*/tests.txt)
 FORMAL_PROOFS := $(wildcard formal/*.sby)
 FORMAL_TOOLS := sby yosys yosys-abc yosys-smtbmc yices-smt2 bitwuzla
 NETLIST := $(BUILD)/synth/frb_top.v
-SYNTH_SOURCES := $(RTL_F) $(shell grep -v '^[-+]' $(RTL_F)) syn/frb_top.sdc tools/synth.tcl
+SYNTH_SOURCES := $(RTL_F) $(shell grep -v '^[-+]' $(RTL_F)) syn/frb_top.sdc tools/synth.tcl tools/synth_inputs.tcl
 GLS_LIST := dv/top/tests_gls.txt
 GLS_F := dv/top/files_gls.f
 
