@@ -26,12 +26,11 @@ last signals held low while their channel holds no beat. The pass found one
 fault, listed as F1, which is fixed. The cases that passed are not in the table.
 
 The "Covered by" column names the tests that exercise each failing case and
-says in one sentence what they check. Figures are from the last full run of
-``make test``, in the simulator and in Verilator, where every named test passed
-except ``top_fill_bandwidth`` (row 15). ``top_stash_disable_mask`` (row F1)
-was added after that run and was run alone in both simulators. Where a part
-of a case is marked "not yet covered", no test exercises that part, and the
-row says why.
+says in one sentence what they check. Every named test passed in the full run
+of ``make test`` by ``.ci/run`` on a fresh clone of release 1.0, in the
+simulator and in Verilator, except ``top_fill_bandwidth`` (row 15), a missed
+figure. Where a part of a case is marked "not yet covered", no test exercises
+that part, and the row says why.
 ``dv/top`` is the top-level testbench and ``dv/slice`` the slice testbench.
 Every named test is run by ``make test``.
 

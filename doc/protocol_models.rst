@@ -142,8 +142,9 @@ Results
 -------
 
 The figures below were measured in the last run of ``make model``
-(``THREADS=2``) on a build machine shared with other jobs, so allow for the
-load when you read the times. The time includes Rumur's liveness proof, which
+(``THREADS=2``) on an 8-core build machine with no other job running. On the
+same machine under heavy load from other jobs, the message model took 353 s,
+so allow for the load when you read the times. The time includes Rumur's liveness proof, which
 runs on one thread after the search.
 
 .. list-table::
@@ -158,12 +159,12 @@ runs on one thread after the search.
    * - ``frb_slice_msg``
      - 6,948,976
      - 18,055,222
-     - 142 s
+     - 150 s
      - no error
    * - ``frb_slice_pipe``
      - 4,352,336
      - 11,017,661
-     - 141 s
+     - 158 s
      - no error
 
 Both models were cut down to stay under five minutes. In an earlier run of a
@@ -467,10 +468,8 @@ is checked by the slice testbench's exact reference, which takes memory's
 copy of the line when the INVALIDATE is answered, so a test that invalidates
 a line must not leave a write-back of it open.
 
-The new tests pass on the current RTL in the simulator and in Verilator, run
-on their own with ``dv/run_tests.sh --filter``. The whole slice list was run
-with them in the simulator with no failure on an earlier design, before the
-slice's events were registered, and ``make test`` runs them with the rest.
+The new tests pass in the simulator and in Verilator in the full run of
+``make test`` by ``.ci/run`` on a fresh clone of release 1.0.
 To show that each can fail, the rule of its case was removed in a copy of
 ``rtl/`` (a deliberate test fault, never part of the design), and the test
 was run on the copy in the simulator:

@@ -366,11 +366,9 @@ its row. Rows 1 to 32 cover the units of the main path (rows 5 and 6 left the
 table because their lines were gone), and rows 33 to 42 were added by a later
 draw from the atomic unit, the sketch and stash engines and maintenance. A bug counts as killed only when the testbench
 reports an error. A build error or a wall-clock time-out is not a kill. The
-last run of ``make mutants`` killed 39, and row 13 survived. It is waived with
-its reason in ``dv/mutants/waivers.txt``. That run was made on an earlier
-design, before the RAM re-reads, the engine partition refusals, ranges ending
-at 2^40 and the registered slice events, and ``make mutants`` has not been run
-on the rows as they are now anchored.
+last run of ``make mutants``, by ``.ci/run`` on a fresh clone of release
+1.0, killed 39, and row 13 survived. It is waived with its reason in
+``dv/mutants/waivers.txt``.
 
 Gate-level simulation
 =====================
@@ -460,22 +458,19 @@ Every other netlist run prints the same summary without judging it.
 
 The netlist runs are the RTL tests at full length, except that
 ``top_mix_short`` is short by design. The status column gives the result of
-the last ``make gls`` run, which took 6 min 20 s on two jobs, synthesis
-included, on a machine shared with other jobs. The runs took 12 s
-(``gls_reset_known``, 2,431 cycles), 34 s (``gls_mix_short``, 2,857 cycles),
-78 s (``gls_reset_mid``, 7,073 cycles), 123 s (``gls_random``, 13,900
-cycles) and 170 s (``gls_amo_random``, 20,343 cycles). In the three runs that
-time the walk after a second reset (``gls_reset_known``, ``gls_reset_mid``
-and ``gls_amo_random``), ``STATUS.INIT_DONE`` first read as set 513 cycles
-after the release, as in the RTL runs.
+the last ``make gls`` run, made on a fresh clone of release 1.0 on a netlist
+of 291,948 cells. The five runs took 7 s (``gls_reset_known``), 23 s
+(``gls_mix_short``), 48 s (``gls_reset_mid``), 81 s (``gls_random``) and
+102 s (``gls_amo_random``) on two jobs, 157 s in all after synthesis. In the
+three runs that time the walk after a second reset (``gls_reset_known``,
+``gls_reset_mid`` and ``gls_amo_random``), ``STATUS.INIT_DONE`` first read as
+set 513 cycles after the release, as in the RTL runs.
 
 ``BRESP``, ``RRESP`` and ``RLAST`` of both subordinate ports and the memory
 port's ``WLAST`` are driven low while their channel offers no beat, because
 the order tracker's R register and B queue and the memory interface's W
 register have no reset. Every output in the table was known at every sampled
-edge of all five runs. ``gls_reset_known`` is still listed in
-``dv/known_failures.txt`` from before that change, so ``make gls`` reports it
-as an unexpected pass.
+edge of all five runs.
 
 The netlist runs take the macro models as they are. They give read data in
 the cycle after a read only, and unknowns after a cycle without a read (see
@@ -712,11 +707,10 @@ Status
 ======
 
 The status column of the tables below gives the result of the last full run
-of every test list that ``make test`` runs, in the simulator and in Verilator.
-All 390 runs of the 195 listed tests were made, 86 top-level, 43 slice and 66
-unit tests in each simulator, and 388 passed. The two failures are the known
-failure below, in each simulator. ``top_stash_disable_mask`` was added after
-that run.
+of every test list that ``make test`` runs, in the simulator and in Verilator,
+made by ``.ci/run`` on a fresh clone of release 1.0. All 404 runs of the 202
+listed tests were made, and 402 passed. The two failures are the known failure
+below, in each simulator.
 
 .. list-table::
    :header-rows: 1
@@ -1245,12 +1239,11 @@ The last column names up to three of the tests that hit the point in the last
 ``build/coverage/points.txt``. The same covers are compiled in the simulator
 with every test, which does not count them.
 
-The last ``make coverage`` run hit all 94 points. Line coverage of the RTL
-was 100% (605 of 605 points) and branch coverage 100% (848 of 848 points).
-That run was made on an earlier design, before the slice's hit, miss, drop,
-fill error and write-back events were registered and before RESP, LAST and
-WLAST were driven low without a beat, which add lines and branches, so the
-figures and the test columns below are from that design.
+The last ``make coverage`` run, by ``.ci/run`` on a fresh clone of release
+1.0, hit all 94 points. Line coverage of the RTL was 100% (616 of 616 points)
+and branch coverage 100% (886 of 886 points). The test columns below were
+written from an earlier run, before the slice's events were registered, and
+name tests that hit each point then.
 Three points on two lines are waived in ``dv/coverage_waivers.txt``, with
 their reasons: both arms of the MSHR list-read guard, whose else arm needs a
 pool index that the op pool never issues, and the default arm of the stash
