@@ -171,7 +171,7 @@ the SDC file. You can run the steps alone with `make pnr-synth`,
 - The layout times the ports against a virtual clock aligned with the slice's clock tree, so the real margins depend on the top-level clock tree. The reset port is not timed, so recovery and removal at the slice's flops are not checked.
 - Gate-level simulation runs the synthesized netlist without delays or timing checks, and relies on the simulator taking the macro models' inputs from before the clock edge.
 - No write-back entry is reserved for a maintenance op at issue, so the retire of a fully dirty bank lowers the digest rate to 0.738 a cycle while it runs (`top_perf_swap`).
-- The sketch rate beside the full stash stream (1.000 beats a cycle, no drops, 0.824 updatesUPD row updates a cycle per slice, `top_perf_stash`) clears its target of 0.8 by a small margin.
+- The sketch rate beside the full stash stream (0.824 row updates a cycle per slice, `top_perf_stash`) clears its target of 0.8 by a small margin.
 - While a fill beat is written, every data-stage write in the slice waits a cycle, because there is one write bus per line half.
 - An engine's maintenance command is accepted only when it starts, so the engine holds it while it is queued. SLVERR answers to an engine's own command are not reported, because the engines have no error input. The mask refusals make such an answer unreachable.
 - The documents do not state what a register-file macro returns when one row is read and written in the same cycle. The PLRU RAM relies on reading the old word, as the simulation models give it.
