@@ -1,5 +1,6 @@
 -f rtl/frb_sim.f
 +incdir+dv/top
++incdir+dv/model
 dv/top/frb_tb_ctrl_if.sv
 dv/top/frb_tb_axi_if.sv
 dv/top/frb_tb_maxi_if.sv

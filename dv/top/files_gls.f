@@ -9,6 +9,7 @@ rtl/sim/fakeregfile_128x64.sv
 rtl/sim/fakeregfile_32x46.sv
 rtl/sim/fakeregfile_64x64.sv
 +incdir+dv/top
++incdir+dv/model
 dv/top/frb_tb_ctrl_if.sv
 dv/top/frb_tb_axi_if.sv
 dv/top/frb_tb_maxi_if.sv

@@ -2,58 +2,10 @@
 
 module tb_model;
 
-  import "DPI-C" function void frb_model_init(input int seed);
-  import "DPI-C" function void frb_model_mem_read(
-    input longint la,
-    input int half,
-    output bit [255:0] data
-  );
-  import "DPI-C" function int frb_model_rd_begin(
-    input int port,
-    input int id,
-    input longint addr,
-    input int len,
-    input int size,
-    input int burst,
-    input int part,
-    input int lock,
-    input longint t
-  );
-  import "DPI-C" function int frb_model_rd_beat(
-    input int handle,
-    input int beat,
-    input bit [255:0] data,
-    input int resp,
-    input longint t
-  );
-  import "DPI-C" function void frb_model_rd_end(input int handle);
-  import "DPI-C" function int frb_model_wr_begin(
-    input int port,
-    input int id,
-    input longint addr,
-    input int len,
-    input int size,
-    input int burst,
-    input int part,
-    input int lock,
-    input int atop
-  );
-  import "DPI-C" function void frb_model_wr_data(
-    input int handle,
-    input int beat,
-    input bit [255:0] data,
-    input bit [31:0] strb
-  );
-  import "DPI-C" function void frb_model_wr_issue(
-    input int handle,
-    input longint t
-  );
-  import "DPI-C" function int frb_model_wr_resp(
-    input int handle,
-    input int resp,
-    input longint t
-  );
-  import "DPI-C" function void frb_model_report();
+  import frb_pkg::DATA_W;
+  import frb_pkg::STRB_W;
+
+  `include "frb_model_dpi.svh"
 
   localparam longint LINE = 40'h12_3456_7800 >> 6;
   localparam int BURST_FIXED = 0;
