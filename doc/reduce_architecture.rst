@@ -100,8 +100,9 @@ moves one item in each cycle in which both are high.
      - A taken packet was dropped as malformed
    * - ``accum_regs_retire``, ``egress_regs_retire``
      - ``job_event_t``
-     - A packet left the engine with no output packet, or with the last beat
-       of its output packet
+     - A packet left the engine with no output packet (raised at W of its
+       last beat, or at W of its drop slot), or with the last beat of its
+       output packet taken on ``out_*``
    * - ``accum_regs_write_jobs``
      - per job
      - The job has a beat waiting in the write queue
@@ -133,7 +134,8 @@ pointer returns to the packet's first beat). A packet whose beat P has no
 ``in_tlast`` is marked malformed, and the check stage discards beats without
 writing them until ``in_tlast``.
 
-The packet buffer is a 32 x 256 one-read one-write RAM. A payload beat moves
+The packet buffer is a 32 x 256 one-read one-write RAM, which the wrapper
+builds from six ``fakeregfile_32x46`` register-file macros side by side. A payload beat moves
 out of the skid buffer only when the buffer has a free row, and the buffer is
 freed in order by the accumulator's release. The descriptor FIFO has 32
 entries, one for each row, so it is never full while a row is free.
@@ -142,7 +144,8 @@ Slot table
 ==========
 
 The table holds 74 bits a slot: for each version a 32-bit seen mask and a
-5-bit count. It is a 64 x 74 one-read one-write RAM. A descriptor is read in
+5-bit count. It is a 64 x 74 one-read one-write RAM, which the wrapper builds from two
+``fakeregfile_64x64`` register-file macros. A descriptor is read in
 stage S0, and in S1 the state is decided and written back. When the slot in S1
 is the slot that S1 wrote in the cycle before, S1 takes the written state by
 bypass, because the RAM returns the old word for a read in the cycle of a
@@ -215,9 +218,12 @@ read that bank in the same cycle. Otherwise the beat enters the queue. The
 oldest queue entry writes its bank in any cycle in which R does not read that
 bank. The queue is strictly first in, first out, so two writes to one row
 land in order, and the bypass always finds the newest value of a row that is
-not yet in its bank. The queue has two entries, and R issues a beat that
-will write only when the queue has room for it and for every writing beat
-in X and W.
+not yet in its bank. The queue has two entries, and R issues a slot that reads a bank only while
+the queue holds fewer than two. This keeps the queue from overflowing: in a
+cycle with a bank read the queue grows by at most one entry, and in a cycle
+without one the oldest entry drains whenever W pushes. A slot that reads no
+bank (a header, a beat of ``ACT_STORE``, a drop) is never held back, and the
+queue must take a push and a pop in one cycle while it is full.
 
 Reads never wait and the macros' read data is used in the cycle after the
 read only, so no stalled read needs to be captured. The stall of the plan is
@@ -233,9 +239,14 @@ Bank budget
 A contribution of P beats takes P + 1 input cycles. For P up to 4 each bank
 serves at most one read and one write a packet, and for P from 5 to 8 at
 most two of each. Within one op, the write of beat b (two cycles after its
-read) and the read of beat b + 2 fall in different banks. A write that meets
-a read of the next op waits in the queue for at most the next cycle in which
-its bank is not read, so the banks never limit the rate at one beat a cycle.
+read) and the read of beat b + 2 fall in different banks. Once an entry waits, W
+pushes every writing beat behind it and the oldest entry drains in the same
+cycle unless R reads its bank, so the queue stays at one entry while beats
+stream. It reaches two entries only when a write of one op meets a read of
+the next op in the oldest entry's bank, at most once at each boundary between
+ops, and the slot that R then loses is covered by the cycle that every packet
+spends on its header at the input. The banks therefore never limit the rate
+at one beat a cycle.
 
 Lane ALU
 --------

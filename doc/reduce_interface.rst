@@ -350,6 +350,14 @@ refused sets ``apb_pslverr`` and changes nothing at all. The cases are:
 * a write of a reserved encoding or an out-of-range value to a field,
 * a write that the register's own rules refuse, as listed with each register.
 
+A write is checked against the state at the start of its access cycle,
+which is also what a read in that cycle returns, and events of that cycle
+take effect after it. Because ``BUSY`` and the end of a walk follow the
+engine's internal timing, a write made while a job's ``BUSY`` or
+``CLEARING`` may be about to fall can be taken or refused. The counters
+move a few cycles after the packet that they count, so compare them only
+while the engine is idle.
+
 Reserved bits read zero and ignore writes without an error. ``irq`` is high
 while any bit is set in both ``IRQ_STATUS`` and ``IRQ_ENABLE``. A status bit is
 set by its event and stays set until you write one to it. When an event and a
@@ -569,9 +577,12 @@ jobs keep the slot table busy. At its end the job is ``CLEAN``, no longer
 ``CLEARING``, and ``IRQ_STATUS.CLEAR_DONE`` is set.
 
 Enable and disable leave the slot state as it is. Only a CLEAR starts a job's
-chunks afresh, and only a configuration write makes a job unclean. After
-reset every job is disabled and not ``CLEAN``, so a job must be cleared once
-before it is enabled.
+chunks afresh. A job is ``CLEAN`` while its slots hold no state but its own
+and that of the walk that cleared them. It stops being ``CLEAN`` when a
+configuration write to it is taken, and when an enable or a CLEAR of another
+job whose range overlaps its own is taken, because that job may change the
+shared slots. After reset every job is disabled and not ``CLEAN``, so a job
+must be cleared once before it is enabled.
 
 The overlap rule keeps a CLEAR walk and a newly enabled job away from the
 slots of every packet still in flight. A job that is disabled with packets
@@ -593,8 +604,9 @@ JOB_STATUSj
      - Copy of ``JOB_CTRLj.ENABLE``
    * - 1
      - ``CLEAN``
-     - The last change to the job's slots was a CLEAR walk, and no
-       configuration write has been taken since
+     - Set when a CLEAR walk of the job ends. Cleared by reset, by a
+       configuration write to the job that is taken, and by an enable or
+       CLEAR of an overlapping job that is taken
    * - 2
      - ``CLEARING``
      - A CLEAR walk of the job is queued or running
