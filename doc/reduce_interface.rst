@@ -350,9 +350,10 @@ refused sets ``apb_pslverr`` and changes nothing at all. The cases are:
 * a write of a reserved encoding or an out-of-range value to a field,
 * a write that the register's own rules refuse, as listed with each register.
 
-A write is checked against the state at the start of its access cycle,
-which is also what a read in that cycle returns, and events of that cycle
-take effect after it. Because ``BUSY`` and the end of a walk follow the
+The engine decodes an access in its setup phase. A write is checked against
+the state in the setup cycle, which is also the state that a read returns,
+and a write that is taken changes the state at the end of its access cycle.
+Events of the setup and access cycles take effect after the check. Because ``BUSY`` and the end of a walk follow the
 engine's internal timing, a write made while a job's ``BUSY`` or
 ``CLEARING`` may be about to fall can be taken or refused. The counters
 move a few cycles after the packet that they count, so compare them only
@@ -630,9 +631,12 @@ arriving. The slot state and the stored data are not reset, and a CLEAR walk
 makes the slot state valid again.
 
 While ``rst_n`` is low, ``in_tready``, ``out_tvalid``, ``apb_pready`` and
-``irq`` are low, so no port takes a transfer. From the first cycle after
-reset, every port works: ``in_tready`` may be high in that cycle, the first
-beat taken is a header, and an APB access in that cycle completes as usual.
+``irq`` are low, so no port takes a transfer, and an APB manager must not
+start an access. In the first cycle after reset ``in_tready`` and
+``apb_pready`` are still low, and from the second cycle every port works. A
+beat offered in the first cycle is taken in the second and is a header, and
+an APB access whose setup phase is in the first cycle completes in its
+access phase in the second, as usual.
 A sender that was in the middle of a packet when reset came must start again
 with a header. The engine has no other reset.
 
