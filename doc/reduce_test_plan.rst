@@ -1,0 +1,401 @@
+==============================================
+Fribourg-LLC reduction engine test plan
+==============================================
+
+The reduction engine is verified at its ports. The top-level testbench
+``tb_reduce`` drives ``frb_reduce`` through the contribution stream, the result
+stream and the APB port, and a C reference model predicts every output packet,
+register read and interrupt level from the transfers that it sees. The model
+and the tests are written from *Fribourg-LLC reduction engine interface* alone,
+without the engine's internal structure. Every test is self-checking and is
+listed with its seed in ``dv/reduce/tests.txt``, and ``make test`` runs all of
+them in the simulator and in Verilator.
+
+How the testbench works
+=======================
+
+Reference model
+---------------
+
+The model (``dv/model/frb_reduce_model.c``) is called once for every beat taken
+on ``in_*`` and ``out_*``, for every completed APB access and for ``irq`` in
+every cycle, in that order within a cycle. It holds the job registers, the seen
+masks, counts and stored data of both versions of all 64 slots, the six
+counters and the interrupt bits. A packet is decided when its last beat is
+taken, against the job state of the cycle in which its header was taken, so an
+enable or disable that completes in the same cycle as a header does not apply
+to that header. A register access is checked against the state of its setup
+cycle, the cycle before the access phase in which the model sees it, so a
+header taken in the setup cycle of a read does not yet make its job ``BUSY``
+for that read. A write that is taken changes the model's state at the end of
+its access cycle. Accepted contributions act on the slot state as the table of
+*Fribourg-LLC reduction engine interface*, section Slot protocol, gives, and
+every RESULT and RESEND is queued with its header and payload. Each output
+beat is compared with the head of that queue, word by word, and so is its
+``out_tlast``.
+
+Some states have an internal timing that the specification bounds but does
+not fix. The model keeps these as yes, no or open:
+
+* A job is ``BUSY`` for certain from the cycle after one of its headers was
+  taken while it was enabled until its output packet has left, and while a
+  packet with no fault so far is still arriving. It is not ``BUSY`` in the
+  cycle in which the header is taken. It is not ``BUSY`` once 16
+  cycles have passed since its last packet left. A packet with no output
+  packet is taken to leave 10 cycles after its last beat, or 10 cycles after
+  the packet ahead of it left, whichever is later. The specification gives no
+  time for a slot write with no output packet, so this bound is taken from the
+  result latency.
+* A CLEAR walk is open from its write until the engine has held no packet for
+  the sum of C + 16 cycles over every walk still open, counted from the last
+  walk end that the engine showed, plus one cycle for the setup phase. It also
+  ends when the engine shows that it ended (``CLEARING`` reads zero, or a
+  write that a running walk would refuse is taken).
+* A counter reads exactly once every packet has left and 16 cycles have
+  passed, and otherwise anywhere between the counts of the packets known to
+  have left and those of every packet taken.
+* An interrupt bit is open while an event that sets it is in flight, and a
+  write of one that meets an open event leaves the bit open until a read
+  shows its value.
+
+Where the answer to a register write depends on an open state, the model
+accepts either answer, follows the engine's, and learns from a taken write
+that no open condition refused it. Every answer that the specification decides
+is checked. The model prints the number of checks it made and how many of them
+accepted either answer.
+
+After reset every slot is marked unknown, because a packet cut by reset may
+or may not have written its slot. A CLEAR walk makes the job's range known
+again, and a part that reaches an unknown slot is reported as an error.
+
+Agents
+------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Agent
+     - What it does
+   * - Stream driver
+     - Sends queued packets on ``in_*`` with random gaps, holds each beat
+       until it is taken and drops the rest of a packet that reset cuts
+   * - Output monitor
+     - Drives ``out_tready`` always high, at random or in bursts of ready
+       and stall, collects the output packets and hands them to the network
+   * - APB driver
+     - Runs one access at a time and reports ``apb_pslverr``. It starts no
+       access while ``rst_n`` is low, and it can start a setup phase right
+       after an access phase to poll as fast as APB allows
+   * - Network
+     - Drops, damages (``in_tuser``, short and long packets) or duplicates
+       input packets, keeping each worker's order, and replicates a RESULT to
+       every worker of its job and a RESEND to its one worker, with random
+       losses
+   * - Workers
+     - One process per rank of each job, following section Workers and
+       network of the specification
+   * - Port checker
+     - Assertions on the stream and APB rules, known outputs, quiet outputs
+       in reset, and ``in_tready`` and ``apb_pready`` low in the first cycle
+       after reset
+
+Each worker sends its part of chunk k of a slot on version k mod 2, waits for
+the RESULT or RESEND and sends the same packet again when its time-out
+expires. The time-out starts at a base that grows with N and P plus twice the
+beats waiting in the input queue, and doubles with every resend. The workers
+draw their parts from a hash of the job, slot, chunk, rank and beat, so every
+worker knows every other worker's part. Each result that reaches a worker is
+checked against the exact reduction of all parts of its chunk, computed by the
+testbench's own lane arithmetic, and a late copy of the previous chunk's
+result is checked against that chunk.
+
+Start state, watchdog and verdict
+---------------------------------
+
+Every test starts the design's flops and memories from random values and
+gives reset a falling edge before the first clock edge. The testbench stops a
+test after 30,000 cycles with no output beat, completed chunk or register
+access, after 3,000,000 cycles in all, or after more than 30 errors. At the
+end of each test the engine is drained until the model knows it to be idle,
+and every counter, ``IRQ_STATUS``, ``IRQ_ENABLE`` and every job's
+``JOB_STATUS``, ``JOB_CTRL``, ``JOB_CFG`` and ``JOB_OP`` is read and checked
+exactly. A test prints ``TEST PASSED`` only when no check failed and it made
+at least as many checks as its floor: 20,000 for ``reduce_random_*``, 5,000
+for ``reduce_perf_n1`` and ``reduce_perf_n32``, and 300 for every other test.
+The model's checks of ``irq`` in every cycle count towards the floor.
+
+What is tested where
+====================
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Feature or rule
+     - Tests
+   * - Slot protocol: store, combine, complete, RESEND, duplicate
+     - ``reduce_smoke``, ``reduce_r1_stale_resend``, ``reduce_r3_pause_clear``,
+       ``reduce_random_*``
+   * - A delayed copy that keeps the order rule, no chunk stranded (R1)
+     - ``reduce_r1_stale_resend``
+   * - A job paused with results queued stays ``BUSY`` and keeps its slots
+       from overlapping jobs (R2)
+     - ``reduce_r2_busy_overlap``
+   * - Pause and resume after a lost RESULT, CLEAR, unclean job (R3)
+     - ``reduce_r3_pause_clear``, ``reduce_random_*``
+   * - ``SUM_SAT`` result and ``SATURATED`` independent of order (R4)
+     - ``reduce_r4_sat_orders``
+   * - N = 1 and N = 32, P = 1 and P = 8
+     - ``reduce_n1``, ``reduce_n32``, ``reduce_perf_n1``, ``reduce_perf_n32``
+   * - Every operation at every lane width
+     - ``reduce_ops``, ``reduce_perf_n1``, ``reduce_perf_n32``
+   * - Ignored header bits
+     - Every test with workers (random bits in every unnamed header field)
+   * - Malformed packets: range, early and late ``in_tlast``, ``in_tuser``,
+       several faults counted once, no slot change
+     - ``reduce_malformed``, ``reduce_random_*``
+   * - Disabled drop, with any packet shape
+     - ``reduce_malformed``, ``reduce_r3_pause_clear``, ``reduce_random_*``
+   * - Register reset values, unmapped and read-only addresses, values out of
+       range, reserved bits, byte strobes
+     - ``reduce_registers``, ``reduce_random_*``
+   * - ``JOB_CTRL`` rules: CLEAN, CLEARING, overlap, BUSY, both bits
+     - ``reduce_registers``, ``reduce_r2_busy_overlap``, ``reduce_r3_pause_clear``,
+       ``reduce_clean_overlap``
+   * - ``CLEAN`` cleared by a CLEAR of an overlapping job, for an idle job
+       and for a job paused in mid-chunk, and its enable refused until its
+       own CLEAR
+     - ``reduce_clean_overlap``, ``reduce_registers``
+   * - A copy delayed past its sender's next part (order rule broken): the
+       version starts again, a later copy is a duplicate, no RESEND
+     - ``reduce_unordered_restart``
+   * - Walks queued together end in job order, each job ``CLEARING`` until
+       its walk ends, walk end bound, ``CLEAR_DONE``
+     - ``reduce_walk_order``, ``reduce_registers``, ``reduce_r2_busy_overlap``
+   * - Interrupt bits, ``irq`` level, write one to clear
+     - ``reduce_malformed``, ``reduce_registers``, ``reduce_r4_sat_orders``,
+       ``reduce_random_*``
+   * - Counters against the model after every test
+     - Every test
+   * - Reset: outputs low, ``in_tready`` and ``apb_pready`` low in the first
+       cycle after it, registers and counters back, packets dropped
+     - ``reduce_reset``
+   * - A beat offered in the first cycle after reset taken in the second as a
+       header, and an APB read or write with its setup phase in the first
+       cycle completed in the second
+     - ``reduce_reset``
+   * - Reset under traffic, then reconfiguration
+     - ``reduce_random_*``
+   * - Output backpressure, random and in bursts
+     - ``reduce_n1``, ``reduce_n32``, ``reduce_ops``, ``reduce_r2_busy_overlap``,
+       ``reduce_random_*``
+   * - Losses, duplicates and damage in the network
+     - ``reduce_n1``, ``reduce_n32``, ``reduce_ops``, ``reduce_random_*``
+
+The random tests run three rounds. Each round draws two to four jobs on
+ranges apart from each other, with N from 1 to 31, P from 1 to 8, any
+operation, lane width and data shape, and network, gap and backpressure
+rates. Every job is configured, refused an enable while unclean, cleared and
+enabled, and runs 3 to 6 chunks on up to four slots. Meanwhile jobs are
+paused and resumed, packets that must be dropped are sent (a job that is
+never enabled, ``SLOT`` 63, ``in_tuser``, ``in_tlast`` on the header), and
+registers are read and written with values that must be refused. In one
+round, drawn from the seed, the output is stalled for 300 to 800 cycles and
+reset is applied in mid-traffic, and the round starts again.
+
+``reduce_reset`` resets the engine three times: while it is idle, while a
+packet is cut after its first payload beat, and while results wait behind a
+stalled output. Each time it releases reset with a header on ``in_*`` and an
+APB setup phase in the first cycle (a read of ``ID``, a write of ``JOB_CFG0``
+and a read of ``JOB_STATUS0``), and it checks that both ports are still closed
+in that cycle, that the header and the access are taken in the second, and
+that the packet is then counted once in ``CNT_DISABLED`` and in no other
+counter.
+
+``reduce_clean_overlap`` gives job 0 slots 0 to 7 and job 1 slots 4 to 11.
+Job 1 is cleared after job 0, takes one part on the shared slot and is
+disabled, and job 0 must then read not ``CLEAN`` and have its enable refused
+until its own CLEAR, after which its chunk on the shared slot is exact. In the
+second half job 0 is paused with one part of its next chunk taken, job 1 is
+cleared over the shared slots, and job 0 again stays unclean until its own
+CLEAR, after which both versions start afresh.
+
+``reduce_unordered_restart`` plays the counterexample of *Fribourg-LLC
+reduction engine interface*, section Workers and network, with N = 2 at the
+ports. The late copy of worker 0's chunk 0 part arrives after its chunk 1
+part, starts version 0 again without any output, and worker 1's resend of
+chunk 0 is then dropped as a duplicate. Chunk 1 still completes, and worker
+0's resend of its chunk 1 part starts version 1 again instead of drawing a
+RESEND. Every output, every counter after each step and the model's seen
+mask and count are checked.
+
+``reduce_walk_order`` gives CLEARs of disabled, idle jobs back to back while
+the engine is idle and then polls ``JOB_STATUS`` of every job still
+``CLEARING`` in turn, one access every two cycles. The first round clears
+jobs 3 and 5 in that order. The second clears job 7 (40 slots) and then jobs
+2, 1 and 0 (8 slots each), so the last three wait together and must end in
+the order 0, 1, 2. Every queued job must read ``CLEARING`` at least once, no
+job may read ``CLEARING`` after a later job in the order has read it clear,
+and a walk may not read ``CLEARING`` later than C + 16 cycles after its start,
+which is taken as its CLEAR for the first walk and as the read that showed the
+previous walk ended for the others.
+
+Performance
+===========
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 25 30
+
+   * - Target
+     - Limit
+     - Test
+   * - ``in_tready`` with ``out_tready`` high, N = 1, P = 1 to 8, back to
+       back on one slot version and on different slots
+     - never low
+     - ``reduce_perf_n1``
+   * - ``in_tready`` with ``out_tready`` high, N = 32, parts back to back on
+       one slot version, P = 1 to 8
+     - never low
+     - ``reduce_perf_n32``
+   * - Last beat of the completing contribution taken to the RESULT header on
+       ``out_tvalid``, engine idle, N = 1 and 2, P = 1 to 8
+     - at most 10 cycles
+     - ``reduce_latency``
+
+The performance tests count the cycles with ``in_tready`` low from the first
+beat taken to the last, and fail on any. The latency test fails on a latency
+above 10 cycles. Each prints its figures.
+
+Cover points
+============
+
+Each point below is a ``cover property`` with exactly this name in a bound
+checker of ``rtl/reduce/chk``. The last column names the tests expected to hit
+it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 42 28
+
+   * - Point
+     - What it shows
+     - Tests
+   * - ``c_in_first_cycle_after_reset``
+     - A beat is taken on ``in_*`` in the first cycle after reset
+     - None can, because ``in_tready`` is low in that cycle (see Known
+       issues). ``reduce_reset`` offers a beat in it
+   * - ``c_in_buffer_full``
+     - The packet buffer is full and ``in_tready`` is low
+     - ``reduce_r2_busy_overlap``, ``reduce_random_*``
+   * - ``c_malformed_early_last``
+     - A packet dropped for ``in_tlast`` before beat P
+     - ``reduce_malformed``, ``reduce_random_*``
+   * - ``c_malformed_late_last``
+     - A packet dropped for ``in_tlast`` low on beat P
+     - ``reduce_malformed``, ``reduce_random_*``
+   * - ``c_malformed_tuser``
+     - A packet dropped for ``in_tuser``
+     - ``reduce_malformed``, ``reduce_random_*``
+   * - ``c_malformed_range``
+     - A packet dropped for ``SLOT`` or ``RANK`` out of range
+     - ``reduce_malformed``, ``reduce_random_*``
+   * - ``c_disabled_drop``
+     - A packet dropped because its job is not enabled
+     - ``reduce_malformed``, ``reduce_r3_pause_clear``, ``reduce_reset``,
+       ``reduce_random_*``
+   * - ``c_out_stall_full``
+     - Output packets wait behind a stalled ``out_tready`` with the egress
+       full
+     - ``reduce_r2_busy_overlap``, ``reduce_reset``, ``reduce_random_*``
+   * - ``c_slot_bypass``
+     - A contribution reads a slot state that the one before it has not yet
+       written back
+     - ``reduce_perf_n32``, ``reduce_perf_n1``
+   * - ``c_walk_waits``
+     - A CLEAR walk waits while packets of another job use the slot table
+     - ``reduce_r2_busy_overlap``
+   * - ``c_n1_result``
+     - A RESULT from a job with N = 1
+     - ``reduce_n1``, ``reduce_perf_n1``
+   * - ``c_n32_result``
+     - A RESULT from a job with N = 32
+     - ``reduce_n32``, ``reduce_perf_n32``
+   * - ``c_resend``
+     - A RESEND packet is decided
+     - ``reduce_r1_stale_resend``, ``reduce_r3_pause_clear``, ``reduce_random_*``
+   * - ``c_duplicate``
+     - A contribution is dropped as a duplicate
+     - ``reduce_r3_pause_clear``, ``reduce_unordered_restart``,
+       ``reduce_random_*``
+   * - ``c_pause_busy``
+     - A job is disabled while it is ``BUSY``
+     - ``reduce_r2_busy_overlap``, ``reduce_random_*``
+   * - ``c_clear_refused_busy_overlap``
+     - A CLEAR is refused because an overlapping job is ``BUSY``
+     - ``reduce_r2_busy_overlap``
+   * - ``c_clear_beside_busy``
+     - A CLEAR is taken while a job apart from it is ``BUSY``
+     - ``reduce_r2_busy_overlap``
+   * - ``c_walks_queued``
+     - A walk is queued while another runs
+     - ``reduce_walk_order``, ``reduce_registers``
+   * - ``c_b2b_same_version_p1`` to ``c_b2b_same_version_p8``
+     - Two parts back to back on one slot version, one point for each P
+     - ``reduce_perf_n32``
+   * - ``c_bypass_w``
+     - A chunk's stored data is read while a write of the same beats is
+       still on its way to the banks
+     - ``reduce_perf_n32``, ``reduce_perf_n1``
+   * - ``c_bypass_queue``
+     - Stored data is taken from the write queue rather than the banks
+     - ``reduce_perf_n32``
+   * - ``c_resend_meets_write``
+     - A RESEND reads a slot version whose last write is still pending
+     - ``reduce_r1_stale_resend``, ``reduce_random_*``
+   * - ``c_wq_full``
+     - The accumulator's write queue is full
+     - ``reduce_perf_n32``, ``reduce_perf_n1``
+   * - ``c_credit_stall``
+     - The accumulator waits for room in the egress
+     - ``reduce_r2_busy_overlap``, ``reduce_random_*``
+   * - ``c_sat_clamp``
+     - A ``SUM_SAT`` combination clamps a lane
+     - ``reduce_r4_sat_orders``, ``reduce_ops``, ``reduce_random_*``
+
+The points are declared by the checkers of the engine. The test names in the
+last column are the ones whose traffic is meant to cause each event, and they
+have not been checked against a coverage run.
+
+Known issues
+============
+
+* ``c_in_first_cycle_after_reset`` cannot be hit, because *Fribourg-LLC
+  reduction engine interface*, section Reset, now keeps ``in_tready`` low in
+  the first cycle after reset. A beat offered then is taken in the second
+  cycle, which ``reduce_reset`` checks, and the point would have to be
+  redefined for that cycle to be of use.
+* ``reduce_walk_order`` needs the 40-slot walk of its second round to run
+  past the three CLEARs that follow it, about six cycles. The specification
+  bounds a walk from above only, so a much faster engine would fail the test
+  on that condition, and the test says so in its message.
+* ``reduce_walk_order`` takes the start of a queued walk as the read that
+  showed the previous walk ended. With up to four jobs polled in turn, that
+  read can come up to eight cycles after the real end, so the C + 16 bound of
+  a queued walk is checked that much more loosely than that of the first.
+* An enable of a job clears ``CLEAN`` of the jobs that overlap it, but such an
+  enable is taken only while the job is ``CLEAN``, and by then the CLEAR that
+  made it so has already cleared ``CLEAN`` of every overlapping job. That half
+  of the rule therefore cannot be seen at the ports and is not tested.
+* The workers of the random tests always keep the order rule. A copy that
+  overtakes its sender's next part is played only by
+  ``reduce_unordered_restart``.
+* The model's bound for a contribution with no output packet (10 cycles after
+  its last beat) is not given by the specification. A slower engine would
+  make the model expect ``BUSY`` to clear too early.
+* The model does not check the order in which queued walks start. It only
+  bounds the end of all walks open together, and ``reduce_walk_order``
+  checks the order at the ports.
+* A status event and a write of one in the same cycle are not aimed at by any
+  test, so the rule that the bit stays set is not checked.
