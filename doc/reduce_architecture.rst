@@ -213,17 +213,19 @@ The accumulator has three stages:
        beat of ``ACT_STORE`` or ``ACT_ADD`` is written to its bank, or enters
        the write queue.
 
-W writes its bank directly only when the write queue is empty and R does not
-read that bank in the same cycle. Otherwise the beat enters the queue. The
+W writes its bank directly unless R reads that bank in the same cycle or a
+queued beat waits for that bank. Otherwise the beat enters the queue. The
 oldest queue entry writes its bank in any cycle in which R does not read that
-bank. The queue is strictly first in, first out, so two writes to one row
-land in order, and the bypass always finds the newest value of a row that is
-not yet in its bank. The queue has two entries, and R issues a slot that reads a bank only while
-the queue holds fewer than two. This keeps the queue from overflowing: in a
-cycle with a bank read the queue grows by at most one entry, and in a cycle
-without one the oldest entry drains whenever W pushes. A slot that reads no
-bank (a header, a beat of ``ACT_STORE``, a drop) is never held back, and the
-queue must take a push and a pop in one cycle while it is full.
+bank, and a full queue takes W's push in the cycle in which its oldest entry
+writes. Two writes to one row always meet in one bank, so they land in order,
+and the bypass always finds the newest value of a row that is not yet in its
+bank. The queue has two entries. R holds a slot that reads a bank only when
+the queue is full, W pushes and the read falls in the bank of the oldest
+entry, the one case in which the queue could not take the push. A beat whose
+row X is about to write skips its bank read, because W supplies the operand
+in the next cycle, and so a stream of parts on one slot version does not
+fight its own writes for the bank. Slots that read no bank (a header, a beat
+of ``ACT_STORE``, a drop) are never held back by the queue.
 
 Reads never wait and the macros' read data is used in the cycle after the
 read only, so no stalled read needs to be captured. The stall of the plan is
@@ -239,14 +241,13 @@ Bank budget
 A contribution of P beats takes P + 1 input cycles. For P up to 4 each bank
 serves at most one read and one write a packet, and for P from 5 to 8 at
 most two of each. Within one op, the write of beat b (two cycles after its
-read) and the read of beat b + 2 fall in different banks. Once an entry waits, W
-pushes every writing beat behind it and the oldest entry drains in the same
-cycle unless R reads its bank, so the queue stays at one entry while beats
-stream. It reaches two entries only when a write of one op meets a read of
-the next op in the oldest entry's bank, at most once at each boundary between
-ops, and the slot that R then loses is covered by the cycle that every packet
-spends on its header at the input. The banks therefore never limit the rate
-at one beat a cycle.
+read) and the read of beat b + 2 fall in different banks. Once an entry
+waits, W pushes every writing beat of that bank behind it, and the oldest
+entry drains in the same cycle unless R reads its bank. A write of one op
+meets a read of the next op in one bank at most at the boundary between the
+two, and the slot that R may lose there is covered by the cycle that every
+packet spends on its header at the input. The banks therefore never limit the
+rate at one beat a cycle.
 
 Lane ALU
 --------

@@ -5,7 +5,7 @@ RUMUR   ?= rumur
 CC      ?= gcc
 CFLAGS  ?= -O2 -mcx16
 THREADS ?= 2
-MODELS  := frb_slice_msg frb_slice_pipe
+MODELS  := frb_slice_msg frb_slice_pipe frb_reduce_slot frb_reduce_accum
 
 .PHONY: all clean rumur-check $(MODELS)
 
@@ -33,7 +33,7 @@ $(MODELS): %: rumur-check $(BUILD)/%
 	  echo "model $@: ran $$(( $$(date +%s) - start )) s"; \
 	  grep -A2 "State Space Explored" $(BUILD)/$@.log | tail -1; \
 	  if [ $$status -ne 0 ] || ! grep -q "No error found" $(BUILD)/$@.log; then \
-	    grep -v "states explored" $(BUILD)/$@.log | grep -A12 "error trace for" ; \
+	    grep -v "states explored" $(BUILD)/$@.log | grep -E -A12 "error trace for|property .* violated" ; \
 	    echo "model $@: FAILED (see $(BUILD)/$@.log)"; exit 1; \
 	  fi; \
 	  echo "model $@: passed"
