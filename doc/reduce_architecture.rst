@@ -249,6 +249,14 @@ two, and the slot that R may lose there is covered by the cycle that every
 packet spends on its header at the input. The banks therefore never limit the
 rate at one beat a cycle.
 
+P = 1 is the tight case. Every beat then lies in bank 0, so a part without
+output that combines (``ACT_ADD``) needs the bank twice for one slot, and such
+parts on different rows back to back take two cycles each, and now and then
+three when the write queue is full. The input brings a P = 1 packet every two
+cycles, so the rate at the ports holds while ``out_tready`` is high. A backlog
+of such parts that built up while the output was stalled drains only as fast
+as the input leaves room.
+
 Lane ALU
 --------
 

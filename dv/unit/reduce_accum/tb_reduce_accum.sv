@@ -1,0 +1,1209 @@
+// Reduction accumulator unit testbench
+
+module tb_reduce_accum;
+  import frb_reduce_pkg::*;
+
+  import "DPI-C" function int reduce_alu_ref(
+    input bit [DATA_W-1:0] stored,
+    input bit [DATA_W-1:0] payload,
+    input int op,
+    input int lane,
+    output bit [DATA_W-1:0] result
+  );
+
+  localparam int MAX_CYCLES = 2_000_000;
+  localparam int WATCHDOG_CYCLES = 5000;
+  localparam int RESET_CYCLES = 5;
+  localparam int IDLE_CYCLES = 40;
+  localparam int SAT_WINDOW = 8;
+  localparam int WRITE_WINDOW = 32;
+  localparam int MAX_REPORTS = 30;
+  localparam int NUM_ACTS = 4;
+  localparam int NUM_OPS = 6;
+  localparam int NUM_LANES = 3;
+  localparam int RANDOM_OPS = 3000;
+  localparam int STALL_OPS = 1200;
+  localparam int RATE_STREAM_OPS = 96;
+  localparam int RATE_MIXED_OPS = 256;
+  localparam int RATE_CHAIN_OPS = 200;
+
+  // Payload styles
+  localparam int STYLE_SMALL = 0;
+  localparam int STYLE_LIMITS = 1;
+  localparam int STYLE_HALF = 2;
+  localparam int STYLE_RANDOM = 3;
+  localparam int STYLE_FILL = 4;
+
+  // Credit return modes of the egress model
+  localparam int CREDIT_AT_ONCE = 0;
+  localparam int CREDIT_RANDOM = 1;
+  localparam int CREDIT_STALL = 2;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #1 clk = ~clk;
+
+  logic                     op_valid;
+  logic                     op_ready;
+  slot_op_t                 op_word;
+  logic                     read_en;
+  logic       [  BUF_W-1:0] read_addr;
+  logic       [ DATA_W-1:0] read_data;
+  logic                     release_valid;
+  logic       [BEATS_W-1:0] release_beats;
+  logic                     egress_valid;
+  out_beat_t                egress_beat;
+  logic                     egress_credit;
+  job_event_t               retire;
+  job_event_t               saturate;
+  logic       [   JOBS-1:0] write_jobs;
+
+  frb_reduce_accum u_dut (
+      .clk                        (clk),
+      .rst_n                      (rst_n),
+      .slots_accum_op_valid       (op_valid),
+      .slots_accum_op_ready       (op_ready),
+      .slots_accum_op             (op_word),
+      .accum_ingress_read_en      (read_en),
+      .accum_ingress_read_addr    (read_addr),
+      .ingress_accum_read_data    (read_data),
+      .accum_ingress_release_valid(release_valid),
+      .accum_ingress_release_beats(release_beats),
+      .accum_egress_valid         (egress_valid),
+      .accum_egress_beat          (egress_beat),
+      .egress_accum_credit        (egress_credit),
+      .accum_regs_retire          (retire),
+      .accum_regs_saturate        (saturate),
+      .accum_regs_write_jobs      (write_jobs)
+  );
+
+  // DUT outputs and inputs as seen at one clock edge
+  typedef struct packed {
+    logic               op_valid;
+    logic               op_ready;
+    logic               read_en;
+    logic [BUF_W-1:0]   read_addr;
+    logic               release_valid;
+    logic [BEATS_W-1:0] release_beats;
+    logic               egress_valid;
+    out_beat_t          egress_beat;
+    logic               egress_credit;
+    job_event_t         retire;
+    job_event_t         saturate;
+    logic [JOBS-1:0]    write_jobs;
+  } sample_t;
+
+  // One contribution as the slot table would hand it over
+  class op_item;
+    int                    index;
+    slot_op_t              op;
+    logic     [DATA_W-1:0] payload       [MAX_BEATS];
+    int                    gap;
+    int                    slots;
+    bit                    sends;
+    bit                    writes;
+    int                    clamp_beats;
+    int                    sat_events;
+    longint                offer_cycle;
+    longint                accept_cycle;
+    longint                release_cycle;
+    bit                    offered;
+    bit                    accepted;
+    bit                    released;
+  endclass
+
+  // Beat held by the egress model
+  class egress_entry;
+    longint ready_cycle;
+  endclass
+
+  // Model, generator and checks sit in a class, because Verilator inlines the tasks of a module
+  // and the bench then takes many minutes to compile
+  class accum_model;
+    sample_t now;
+    string test_name = "random";
+    int errors = 0;
+    int checks = 0;
+    longint cycle = 0;
+    longint last_progress = 0;
+    int credit_mode = CREDIT_AT_ONCE;
+    int credit_delay_max = 3;
+    logic [31:0] fill_value = '0;
+
+    // Model of the chunk data
+    logic [DATA_W-1:0] store_data[SLOTS][2][MAX_BEATS];
+    bit store_known[SLOTS][2][MAX_BEATS];
+
+    // Slot configuration and slot protocol state of the generator
+    int cfg_job[SLOTS];
+    int cfg_base[SLOTS];
+    int cfg_beats[SLOTS];
+    int cfg_workers[SLOTS];
+    op_e cfg_op[SLOTS];
+    lane_e cfg_lane[SLOTS];
+    int proto_count[SLOTS][2];
+    bit proto_complete[SLOTS][2];
+
+    // Ops and expectations in op order
+    op_item all_ops[$];
+    op_item drive_q[$];
+    op_item release_q[$];
+    op_item retire_q[$];
+    op_item sat_q[$];
+    op_item writer_q[$];
+    out_beat_t expect_beat_q[$];
+    int expect_beat_op_q[$];
+    int accepted_count = 0;
+
+    // Packet buffer model
+    logic [DATA_W-1:0] buffer_mem[BUF_BEATS];
+    int buffer_owner[BUF_BEATS];
+    int buffer_free = BUF_BEATS;
+    int buffer_ptr = 0;
+
+    // Egress model
+    egress_entry egress_fifo[$];
+    longint stall_until = 0;
+    longint stall_next = 0;
+
+    // Driver state
+    int gap_left = -1;
+    bit op_fired = 1'b0;
+    op_item op_current;
+
+    // Coverage of the random streams
+    int cover_act_beats[NUM_ACTS][MAX_BEATS+1];
+    int cover_add_op_lane[NUM_OPS][NUM_LANES];
+    int cover_result[NUM_ACTS];
+    int cover_clamp_ops = 0;
+    int clamp_beats_total = 0;
+    int sat_events_total = 0;
+
+    function void fail(input string message);
+      errors++;
+      if (errors <= MAX_REPORTS) begin
+        $error("%s: cycle %0d: %s", test_name, cycle, message);
+      end
+    endfunction
+
+    function void check(input bit ok, input string message);
+      checks++;
+      if (!ok) begin
+        fail(message);
+      end
+    endfunction
+
+    function void check_beat(input bit ok, input string what, input op_item item,
+                             input string field);
+      checks++;
+      if (!ok) begin
+        fail($sformatf("%s beat of %s: %s", what, op_text(item), field));
+      end
+    endfunction
+
+    function int lane_bits(input lane_e width);
+      return 8 << int'(width);
+    endfunction
+
+    function logic [31:0] lane_ones(input int bits);
+      return (bits == 32) ? 32'hFFFF_FFFF : (32'd1 << bits) - 1;
+    endfunction
+
+    function string op_text(input op_item item);
+      string result_text;
+      result_text = "";
+      if (item.op.result) begin
+        result_text = " result";
+      end
+      return $sformatf(
+          "op %0d (%s%s P=%0d slot %0d v%0d job %0d %s %0d-bit)",
+          item.index,
+          item.op.act.name(),
+          result_text,
+          item.op.beats,
+          item.op.slot_index,
+          item.op.hdr.version,
+          item.op.hdr.job,
+          item.op.op.name(),
+          lane_bits(
+              item.op.lane
+          )
+      );
+    endfunction
+
+    // Draw payload lanes in one style
+    function logic [DATA_W-1:0] draw_beat(input lane_e width, input int style);
+      logic [DATA_W-1:0] beat;
+      int                bits;
+      logic [      31:0] ones;
+      int                pick;
+      bits = lane_bits(width);
+      ones = lane_ones(bits);
+      beat = '0;
+      for (int i = 0; i < DATA_W / bits; i++) begin
+        logic [31:0] value;
+        case (style)
+          STYLE_SMALL: value = $urandom() & (ones >> 4);
+          STYLE_LIMITS: begin
+            pick = $urandom_range(0, 5);
+            case (pick)
+              0: value = ones;
+              1: value = ones - 1;
+              2: value = 0;
+              3: value = 1;
+              4: value = ones >> 1;
+              default: value = (ones >> 1) + 1;
+            endcase
+          end
+          STYLE_HALF: value = (ones >> 1) - 32'($urandom_range(0, 7)) + 32'($urandom_range(0, 15));
+          STYLE_FILL: value = fill_value;
+          default: value = $urandom();
+        endcase
+        beat |= DATA_W'(value & ones) << (i * bits);
+      end
+      return beat;
+    endfunction
+
+    // Build one op, apply it to the model and queue what it must produce
+    function void add_op(input act_e act, input bit result, input int slot_index, input bit version,
+                         input int rank, input int gap, input int style);
+      op_item item;
+      int     beats;
+      item = new();
+      beats = cfg_beats[slot_index];
+      item.index = all_ops.size();
+      item.op = '0;
+      item.op.act = act;
+      item.op.result = (act == ACT_STORE || act == ACT_ADD) ? result : 1'b0;
+      item.op.hdr.job = JOB_W'(cfg_job[slot_index]);
+      item.op.hdr.slot = SLOT_W'(slot_index - cfg_base[slot_index]);
+      item.op.hdr.version = version;
+      item.op.hdr.rank = RANK_W'(rank);
+      item.op.slot_index = SLOT_W'(slot_index);
+      item.op.beats = BEATS_W'(beats);
+      item.op.op = cfg_op[slot_index];
+      item.op.lane = cfg_lane[slot_index];
+      item.gap = gap;
+      item.sends = item.op.result || (act == ACT_RESEND);
+      item.writes = (act == ACT_STORE || act == ACT_ADD);
+      item.slots = (act == ACT_DROP) ? 1 : beats + int'(item.sends);
+      for (int b = 0; b < MAX_BEATS; b++) begin
+        item.payload[b] = draw_beat(cfg_lane[slot_index], style);
+      end
+
+      // Header beat of an output packet
+      if (item.sends) begin
+        out_beat_t header;
+        header        = '0;
+        header.header = 1'b1;
+        header.kind   = (act == ACT_RESEND) ? KIND_RESEND : KIND_RESULT;
+        header.hdr    = item.op.hdr;
+        expect_beat_q.push_back(header);
+        expect_beat_op_q.push_back(item.index);
+      end
+
+      // Payload beats in order, each applied to the stored chunk
+      for (int b = 0; b < beats; b++) begin
+        logic [DATA_W-1:0] data;
+        bit   [DATA_W-1:0] combined;
+        case (act)
+          ACT_STORE: begin
+            data = item.payload[b];
+            store_data[slot_index][version][b] = data;
+            store_known[slot_index][version][b] = 1'b1;
+          end
+          ACT_ADD: begin
+            if (!store_known[slot_index][version][b]) begin
+              fail($sformatf("generator: %s reads a beat never stored", op_text(item)));
+            end
+            if (reduce_alu_ref(
+                    store_data[slot_index][version][b],
+                    item.payload[b],
+                    int'(item.op.op),
+                    int'(item.op.lane),
+                    combined
+                ) != 0) begin
+              item.clamp_beats++;
+            end
+            data = combined;
+            store_data[slot_index][version][b] = data;
+          end
+          ACT_RESEND: begin
+            if (!store_known[slot_index][version][b]) begin
+              fail($sformatf("generator: %s reads a beat never stored", op_text(item)));
+            end
+            data = store_data[slot_index][version][b];
+          end
+          default: data = '0;
+        endcase
+        if (item.sends) begin
+          out_beat_t beat;
+          beat      = '0;
+          beat.kind = (act == ACT_RESEND) ? KIND_RESEND : KIND_RESULT;
+          beat.hdr  = item.op.hdr;
+          beat.last = (b == beats - 1);
+          beat.data = data;
+          expect_beat_q.push_back(beat);
+          expect_beat_op_q.push_back(item.index);
+        end
+      end
+
+      all_ops.push_back(item);
+      drive_q.push_back(item);
+      release_q.push_back(item);
+      if (!item.sends) begin
+        retire_q.push_back(item);
+      end
+      if (item.clamp_beats > 0) begin
+        sat_q.push_back(item);
+        cover_clamp_ops++;
+        clamp_beats_total += item.clamp_beats;
+      end
+      if (item.writes) begin
+        writer_q.push_back(item);
+      end
+      cover_act_beats[int'(act)][beats]++;
+      if (item.op.result || act == ACT_RESEND) begin
+        cover_result[int'(act)]++;
+      end
+      if (act == ACT_ADD) begin
+        cover_add_op_lane[int'(item.op.op)][int'(item.op.lane)]++;
+      end
+    endfunction
+
+    // Give a slot a new job setting and start its slot state afresh, as a CLEAR would
+    function void configure_slot(input int slot_index, input int job, input int beats,
+                                 input int workers, input op_e code, input lane_e width);
+      cfg_job[slot_index] = job;
+      cfg_base[slot_index] = $urandom_range(0, slot_index);
+      cfg_beats[slot_index] = beats;
+      cfg_workers[slot_index] = workers;
+      cfg_op[slot_index] = code;
+      cfg_lane[slot_index] = width;
+      for (int v = 0; v < 2; v++) begin
+        proto_count[slot_index][v] = 0;
+        proto_complete[slot_index][v] = 1'b0;
+      end
+    endfunction
+
+    function void configure_random(input int slot_index);
+      configure_slot(slot_index, $urandom_range(0, JOBS - 1), $urandom_range(1, MAX_BEATS),
+                     ($urandom_range(0, 3) == 0) ? 1 : $urandom_range(2, 5), op_e'($urandom_range(
+                     0, NUM_OPS - 1)), lane_e'($urandom_range(0, NUM_LANES - 1)));
+    endfunction
+
+    // Draw the next contribution of a slot version by the slot protocol
+    function void protocol_op(input int slot_index, input bit version, input int gap);
+      int count;
+      int workers;
+      int pick;
+      int style;
+      count   = proto_count[slot_index][version];
+      workers = cfg_workers[slot_index];
+      pick    = $urandom_range(0, 99);
+      style   = $urandom_range(0, 3);
+      if (count == 0) begin
+        if (pick < 20 && proto_complete[slot_index][version]) begin
+          add_op(ACT_RESEND, 1'b0, slot_index, version, $urandom_range(0, workers - 1), gap, style);
+        end else if (pick < 30) begin
+          add_op(ACT_DROP, 1'b0, slot_index, version, $urandom_range(0, workers - 1), gap, style);
+        end else begin
+          add_op(ACT_STORE, workers == 1, slot_index, version, $urandom_range(0, workers - 1), gap,
+                 style);
+          proto_count[slot_index][version] = (workers == 1) ? 0 : 1;
+          proto_complete[slot_index][version] = (workers == 1);
+        end
+      end else if (pick < 15) begin
+        add_op(ACT_DROP, 1'b0, slot_index, version, $urandom_range(0, workers - 1), gap, style);
+      end else begin
+        add_op(ACT_ADD, count + 1 == workers, slot_index, version, $urandom_range(0, workers - 1),
+               gap, style);
+        proto_count[slot_index][version] = (count + 1 == workers) ? 0 : count + 1;
+        proto_complete[slot_index][version] = (count + 1 == workers);
+      end
+    endfunction
+
+    // Mostly back to back, with bursts broken by gaps
+    function int draw_gap();
+      int pick;
+      pick = $urandom_range(0, 99);
+      if (pick < 60) begin
+        return 0;
+      end else if (pick < 85) begin
+        return $urandom_range(1, 3);
+      end else if (pick < 97) begin
+        return $urandom_range(4, 12);
+      end
+      return $urandom_range(13, 40);
+    endfunction
+
+    function slot_op_t junk_op();
+      logic [63:0] bits;
+      bits = {$urandom(), $urandom()};
+      return slot_op_t'(bits[$bits(slot_op_t)-1:0]);
+    endfunction
+
+    // Offer the next op once its gap has passed and its rows are free, and return credits
+    function void drive(output logic valid, output slot_op_t word, output logic credit);
+      // Drop a taken op and wait out the gap of the next
+      valid = 1'b0;
+      if (op_fired) begin
+        op_fired   = 1'b0;
+        op_current = null;
+      end
+      if (op_current != null) begin
+        valid = 1'b1;
+        word  = op_current.op;
+      end
+      if (op_current == null && drive_q.size() > 0) begin
+        op_item item;
+        item = drive_q[0];
+        if (gap_left < 0) begin
+          gap_left = item.gap;
+        end
+        if (gap_left > 0) begin
+          gap_left--;
+        end else if (buffer_free >= int'(item.op.beats)) begin
+          // Write the payload into free rows and offer the op
+          item.op.buf_addr = BUF_W'(buffer_ptr);
+          for (int b = 0; b < int'(item.op.beats); b++) begin
+            buffer_mem[buffer_ptr] = item.payload[b];
+            buffer_owner[buffer_ptr] = item.index;
+            buffer_ptr = (buffer_ptr + 1) % BUF_BEATS;
+          end
+          buffer_free -= int'(item.op.beats);
+          void'(drive_q.pop_front());
+          gap_left = -1;
+          op_current = item;
+          item.offered = 1'b1;
+          item.offer_cycle = cycle;
+          valid = 1'b1;
+          word = item.op;
+        end
+      end
+      if (op_current == null) begin
+        valid = 1'b0;
+        word  = junk_op();
+      end
+
+      // Return a credit for the head entry once its delay has passed
+      credit = 1'b0;
+      if (credit_mode == CREDIT_STALL && cycle >= stall_next) begin
+        stall_until = cycle + $urandom_range(100, 600);
+        stall_next  = stall_until + $urandom_range(20, 300);
+      end
+      if (egress_fifo.size() > 0 && cycle >= egress_fifo[0].ready_cycle && cycle >= stall_until)
+          begin
+        credit = 1'b1;
+      end
+    endfunction
+
+    task monitor_edge(input sample_t sampled);
+      now = sampled;
+      // Outputs are known out of reset
+      if ($isunknown(
+              {
+                now.op_ready,
+                now.read_en,
+                now.release_valid,
+                now.egress_valid,
+                now.retire.valid,
+                now.saturate.valid,
+                now.write_jobs
+              }
+          )) begin
+        fail("control output unknown");
+      end
+
+      // Op handshake
+      if (now.op_valid && now.op_ready === 1'b1) begin
+        if (op_current == null) begin
+          fail("handshake without an op in the driver");
+        end else begin
+          op_current.accepted = 1'b1;
+          op_current.accept_cycle = cycle;
+          accepted_count++;
+          op_fired = 1'b1;
+          last_progress = cycle;
+        end
+      end
+
+      // Buffer reads stay inside rows of offered ops that are not yet freed
+      if (now.read_en === 1'b1) begin
+        checks++;
+        if (buffer_owner[now.read_addr] < 0) begin
+          fail($sformatf("buffer read of row %0d, which holds no op", now.read_addr));
+        end
+      end
+
+      check_release();
+      check_egress_push();
+      check_retire();
+      check_saturate();
+      check_write_jobs();
+    endtask
+
+    // Releases come in op order, each with the P of its op
+    task check_release();
+      op_item item;
+      if (now.release_valid !== 1'b1) begin
+        return;
+      end
+      last_progress = cycle;
+      if (release_q.size() == 0) begin
+        fail($sformatf("release of %0d beats with no op outstanding", now.release_beats));
+        return;
+      end
+      item = release_q.pop_front();
+      check(item.accepted, $sformatf("release for %s before it was taken", op_text(item)));
+      check(now.release_beats == item.op.beats, $sformatf(
+            "release of %0d beats for %s", now.release_beats, op_text(item)));
+      item.released = 1'b1;
+      item.release_cycle = cycle;
+      for (int b = 0; b < int'(item.op.beats); b++) begin
+        int row;
+        row = (int'(item.op.buf_addr) + b) % BUF_BEATS;
+        if (buffer_owner[row] == item.index) begin
+          buffer_owner[row] = -1;
+        end
+      end
+      buffer_free += int'(item.op.beats);
+    endtask
+
+    // Output beats against the model, and the egress FIFO model
+    task check_egress_push();
+      int was_held;
+      was_held = egress_fifo.size();
+      if (now.egress_credit === 1'b1) begin
+        if (egress_fifo.size() == 0) begin
+          fail("egress model popped an empty FIFO");
+        end else begin
+          void'(egress_fifo.pop_front());
+        end
+      end
+      if (now.egress_valid !== 1'b1) begin
+        return;
+      end
+      last_progress = cycle;
+      check(was_held < OUT_FIFO_DEPTH, $sformatf(
+            "beat pushed while the egress FIFO holds %0d of %0d", was_held, OUT_FIFO_DEPTH));
+      begin
+        egress_entry entry;
+        int          delay;
+        entry = new();
+        case (credit_mode)
+          CREDIT_RANDOM:
+          delay = ($urandom_range(0, 3) == 0) ? $urandom_range(0, credit_delay_max) : 0;
+          CREDIT_STALL: delay = $urandom_range(0, 2);
+          default: delay = 0;
+        endcase
+        entry.ready_cycle = cycle + 1 + delay;
+        egress_fifo.push_back(entry);
+      end
+      if (expect_beat_q.size() == 0) begin
+        fail($sformatf(
+             "output beat with none expected: header %b last %b job %0d",
+             now.egress_beat.header,
+             now.egress_beat.last,
+             now.egress_beat.hdr.job
+             ));
+        return;
+      end
+      begin
+        out_beat_t want;
+        op_item    item;
+        string     where;
+        want = expect_beat_q.pop_front();
+        item = all_ops[expect_beat_op_q.pop_front()];
+        if (want.header) begin
+          where = "header";
+        end else if (want.last) begin
+          where = "last payload";
+        end else begin
+          where = "inner payload";
+        end
+        check_beat(item.offered, where, item, "pushed before the op was offered");
+        check_beat(now.egress_beat.header === want.header, where, item, "header flag wrong");
+        check_beat(now.egress_beat.last === want.last, where, item, $sformatf(
+                   "last %b", now.egress_beat.last));
+        check_beat(now.egress_beat.hdr.job === want.hdr.job, where, item, $sformatf(
+                   "job %0d", now.egress_beat.hdr.job));
+        if (want.header) begin
+          check_beat(now.egress_beat.kind === want.kind, where, item, $sformatf(
+                     "kind %s", now.egress_beat.kind.name()));
+          check_beat(now.egress_beat.hdr === want.hdr, where, item, $sformatf(
+                     "slot %0d version %0d rank %0d",
+                     now.egress_beat.hdr.slot,
+                     now.egress_beat.hdr.version,
+                     now.egress_beat.hdr.rank
+                     ));
+        end else begin
+          checks++;
+          if (now.egress_beat.data !== want.data) begin
+            fail($sformatf(
+                 "%s beat of %s: data %h, expected %h",
+                 where,
+                 op_text(
+                     item
+                 ),
+                 now.egress_beat.data,
+                 want.data
+                 ));
+          end
+        end
+      end
+    endtask
+
+    // One retire in op order for each op that sends nothing
+    task check_retire();
+      op_item item;
+      if (now.retire.valid !== 1'b1) begin
+        return;
+      end
+      last_progress = cycle;
+      if (retire_q.size() == 0) begin
+        fail($sformatf("retire of job %0d with no such op outstanding", now.retire.job));
+        return;
+      end
+      item = retire_q.pop_front();
+      check(item.accepted, $sformatf("retire for %s before it was taken", op_text(item)));
+      check(now.retire.job == item.op.hdr.job, $sformatf(
+            "retire of job %0d for %s", now.retire.job, op_text(item)));
+    endtask
+
+    // Each saturate event belongs to a clamping beat of an open op of its job, one event a beat
+    task check_saturate();
+      if (now.saturate.valid === 1'b1) begin
+        bit found;
+        found = 1'b0;
+        for (int i = 0; i < sat_q.size() && !found; i++) begin
+          op_item item;
+          item = sat_q[i];
+          if (item.offered && item.op.hdr.job == now.saturate.job &&
+              item.sat_events < item.clamp_beats) begin
+            item.sat_events++;
+            sat_events_total++;
+            found = 1'b1;
+          end
+        end
+        check(found, $sformatf(
+              "saturate event of job %0d with no clamping op of that job open", now.saturate.job));
+      end
+
+      // Close the window of ops that have been released long enough
+      while (sat_q.size() > 0 && sat_q[0].released && cycle > sat_q[0].release_cycle + SAT_WINDOW)
+          begin
+        op_item item;
+        item = sat_q.pop_front();
+        check(item.sat_events == item.clamp_beats, $sformatf(
+              "%0d saturate events for %s, which clamps %0d beats",
+              item.sat_events,
+              op_text(
+                  item
+              ),
+              item.clamp_beats
+              ));
+      end
+    endtask
+
+    // A job is flagged only while one of its writing ops is in flight or just released
+    task check_write_jobs();
+      bit open[JOBS];
+      while (writer_q.size() > 0 && writer_q[0].released &&
+             cycle > writer_q[0].release_cycle + WRITE_WINDOW) begin
+        void'(writer_q.pop_front());
+      end
+      for (int j = 0; j < JOBS; j++) begin
+        open[j] = 1'b0;
+      end
+      foreach (writer_q[i]) begin
+        if (writer_q[i].offered) begin
+          open[writer_q[i].op.hdr.job] = 1'b1;
+        end
+      end
+      for (int j = 0; j < JOBS; j++) begin
+        if (now.write_jobs[j] === 1'b1 && !open[j]) begin
+          fail($sformatf("write_jobs flags job %0d with no write of it in flight", j));
+        end
+      end
+    endtask
+
+    // Ops of one slot version with a fixed payload style
+    function void chunk_ops(input int slot_index, input bit version, input int adds, input int gap,
+                            input int style);
+      add_op(ACT_STORE, adds == 0, slot_index, version, 0, gap, style);
+      for (int k = 1; k <= adds; k++) begin
+        add_op(ACT_ADD, k == adds, slot_index, version, k % RANKS, gap, style);
+      end
+    endfunction
+
+    // Random streams by the slot protocol, on a few slots at a time
+    task random_stream(input int count, input int min_beats, input int max_beats, input bit gaps);
+      int made;
+      int active[$];
+      bit last_version[SLOTS];
+      made = 0;
+      while (made < count) begin
+        int slots_used;
+        int length;
+        active.delete();
+        slots_used = $urandom_range(1, 4);
+        while (active.size() < slots_used) begin
+          int slot_index;
+          bit used;
+          slot_index = $urandom_range(0, SLOTS - 1);
+          used = 1'b0;
+          foreach (active[i]) begin
+            used |= (active[i] == slot_index);
+          end
+          if (!used) begin
+            active.push_back(slot_index);
+            configure_random(slot_index);
+            cfg_beats[slot_index] = $urandom_range(min_beats, max_beats);
+          end
+        end
+        length = $urandom_range(10, 60);
+        for (int i = 0; i < length && made < count; i++) begin
+          int slot_index;
+          bit version;
+          slot_index = active[$urandom_range(0, active.size()-1)];
+          version = ($urandom_range(0, 3) == 0) ? !last_version[slot_index] :
+              last_version[slot_index];
+          last_version[slot_index] = version;
+          protocol_op(slot_index, version, gaps ? draw_gap() : 0);
+          made++;
+        end
+      end
+    endtask
+
+    task report_progress(input string what);
+      $display("tb_reduce_accum: %s, %0d ops taken, %0d checks, %0d errors so far", what,
+               accepted_count, checks, errors);
+    endtask
+
+    // Every act at every P, and every op and lane width of ADD
+    task check_coverage();
+      for (int a = 0; a < NUM_ACTS; a++) begin
+        for (int beats = 1; beats <= MAX_BEATS; beats++) begin
+          check(cover_act_beats[a][beats] > 0, $sformatf(
+                "coverage: no %s op at P=%0d", act_e'(a), beats));
+        end
+      end
+      for (int code = 0; code < NUM_OPS; code++) begin
+        for (int width = 0; width < NUM_LANES; width++) begin
+          check(cover_add_op_lane[code][width] > 0, $sformatf(
+                "coverage: no %s ADD of %0d-bit lanes", op_e'(code), 8 << width));
+        end
+      end
+      check(
+          cover_result[int'(ACT_STORE)] > 0 && cover_result[int'(ACT_ADD)] > 0 &&
+                cover_result[int'(ACT_RESEND)] > 0,
+          "coverage: a kind of output packet is missing");
+      check(cover_clamp_ops > 0, "coverage: no clamping SUM_SAT op");
+      $display("tb_reduce_accum: %0d STORE, %0d ADD, %0d RESEND, %0d DROP ops",
+               cover_act_beats[0].sum(), cover_act_beats[1].sum(), cover_act_beats[2].sum(),
+               cover_act_beats[3].sum());
+    endtask
+
+  endclass
+
+  accum_model m = new();
+
+  // Drive ops, buffer rows and credits between clock edges
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      op_valid      <= 1'b0;
+      op_word       <= m.junk_op();
+      egress_credit <= 1'b0;
+    end else begin
+      logic     valid;
+      slot_op_t word;
+      logic     credit;
+      m.drive(valid, word, credit);
+      op_valid      <= valid;
+      op_word       <= word;
+      egress_credit <= credit;
+    end
+  end
+
+  // Packet buffer read port: the row is shown in the cycle after the read only
+  logic [DATA_W-1:0] read_data_q;
+
+  always_ff @(posedge clk) begin
+    if (read_en === 1'b1 && !$isunknown(read_addr)) begin
+      read_data_q <= m.buffer_mem[read_addr];
+    end else begin
+      for (int w = 0; w < DATA_W / 32; w++) begin
+        read_data_q[w*32+:32] <= $urandom();
+      end
+    end
+  end
+  assign read_data = read_data_q;
+
+  // Sample the outputs at each edge and compare them with the model
+  always @(posedge clk) begin
+    if (rst_n) begin
+      sample_t sampled;
+      sampled.op_valid      = op_valid;
+      sampled.op_ready      = op_ready;
+      sampled.read_en       = read_en;
+      sampled.read_addr     = read_addr;
+      sampled.release_valid = release_valid;
+      sampled.release_beats = release_beats;
+      sampled.egress_valid  = egress_valid;
+      sampled.egress_beat   = egress_beat;
+      sampled.egress_credit = egress_credit;
+      sampled.retire        = retire;
+      sampled.saturate      = saturate;
+      sampled.write_jobs    = write_jobs;
+      m.monitor_edge(sampled);
+      m.cycle++;
+    end
+  end
+
+  // Watchdog on cycles without progress and on the length of the run
+  initial begin
+    forever begin
+      @(posedge clk);
+      if (rst_n && m.cycle - m.last_progress > WATCHDOG_CYCLES) begin
+        m.fail($sformatf(
+               "watchdog: no progress in %0d cycles, %0d ops waiting, %0d beats expected",
+               WATCHDOG_CYCLES,
+               m.release_q.size(),
+               m.expect_beat_q.size()
+               ));
+        finish_test(0);
+      end
+      if (m.cycle > MAX_CYCLES) begin
+        m.fail($sformatf("watchdog: %0d cycles", MAX_CYCLES));
+        finish_test(0);
+      end
+    end
+  end
+
+  // Wait until every op has finished and the egress model is empty
+  task automatic wait_idle();
+    while (m.drive_q.size() > 0 || m.op_current != null || m.release_q.size() > 0 ||
+           m.retire_q.size() > 0 || m.expect_beat_q.size() > 0 || m.egress_fifo.size() > 0) begin
+      @(posedge clk);
+    end
+    repeat (IDLE_CYCLES) @(posedge clk);
+    m.check(write_jobs === '0, $sformatf("write_jobs %b with the unit idle", write_jobs));
+    m.check(m.sat_q.size() == 0, $sformatf("%0d clamping ops still open when idle", m.sat_q.size()
+            ));
+  endtask
+
+  // RESEND every stored slot version and compare it with the model
+  task automatic read_back();
+    int versions;
+    versions = 0;
+    for (int s = 0; s < SLOTS; s++) begin
+      for (int v = 0; v < 2; v++) begin
+        int known;
+        known = 0;
+        while (known < MAX_BEATS && m.store_known[s][v][known]) begin
+          known++;
+        end
+        for (int b = known; b < MAX_BEATS; b++) begin
+          if (m.store_known[s][v][b]) begin
+            m.fail($sformatf("generator: slot %0d v%0d beat %0d known past a gap", s, v, b));
+          end
+        end
+        if (known > 0) begin
+          m.configure_slot(s, $urandom_range(0, JOBS - 1), known, 1, OP_SUM, LANE_32);
+          m.add_op(ACT_RESEND, 1'b0, s, 1'(v), 0, $urandom_range(0, 1), 0);
+          versions++;
+        end
+      end
+    end
+    $display("tb_reduce_accum: read back %0d slot versions", versions);
+    wait_idle();
+  endtask
+
+  task automatic reset_unit();
+    rst_n = 1'b0;
+    repeat (RESET_CYCLES) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+  endtask
+
+  // One op of each kind, with gaps
+  task automatic test_basic();
+    $display("tb_reduce_accum: one op of each kind");
+    m.configure_slot(5, 2, 3, 3, OP_SUM, LANE_16);
+    m.add_op(ACT_STORE, 1'b0, 5, 1'b0, 0, 0, STYLE_RANDOM);
+    m.add_op(ACT_ADD, 1'b0, 5, 1'b0, 1, 10, STYLE_RANDOM);
+    m.add_op(ACT_ADD, 1'b1, 5, 1'b0, 2, 10, STYLE_RANDOM);
+    m.add_op(ACT_RESEND, 1'b0, 5, 1'b0, 1, 10, STYLE_RANDOM);
+    m.add_op(ACT_DROP, 1'b0, 5, 1'b0, 2, 10, STYLE_RANDOM);
+    m.configure_slot(9, 6, 2, 1, OP_MAX_S, LANE_8);
+    m.add_op(ACT_STORE, 1'b1, 9, 1'b1, 0, 10, STYLE_LIMITS);
+    wait_idle();
+
+    // SUM_SAT of near-full lanes clamps every lane of every beat
+    $display("tb_reduce_accum: SUM_SAT that clamps, and one that does not");
+    m.configure_slot(12, 4, 4, 2, OP_SUM_SAT, LANE_32);
+    m.fill_value = 32'hFFFF_FFF0;
+    m.add_op(ACT_STORE, 1'b0, 12, 1'b1, 0, 10, STYLE_FILL);
+    m.fill_value = 32'h0000_0010;
+    m.add_op(ACT_ADD, 1'b1, 12, 1'b1, 1, 10, STYLE_FILL);
+    m.fill_value = 32'h0000_000F;
+    m.add_op(ACT_STORE, 1'b0, 12, 1'b0, 0, 10, STYLE_FILL);
+    m.fill_value = 32'hFFFF_FFF0;
+    m.add_op(ACT_ADD, 1'b0, 12, 1'b0, 1, 10, STYLE_FILL);
+    m.add_op(ACT_RESEND, 1'b0, 12, 1'b0, 1, 10, STYLE_RANDOM);
+    wait_idle();
+    m.check(m.sat_q.size() == 0 && m.cover_clamp_ops == 1, $sformatf(
+            "basic: %0d clamping ops, expected exactly one", m.cover_clamp_ops));
+  endtask
+
+  // Back-to-back ADDs on one slot version, and on both versions in turn, at every P
+  task automatic test_b2b();
+    for (int beats = 1; beats <= MAX_BEATS; beats++) begin
+      int start;
+      start = m.checks;
+      for (int code = 0; code < NUM_OPS; code++) begin
+        for (int width = 0; width < NUM_LANES; width++) begin
+          int slot_index;
+          int style;
+          slot_index = (beats * 7 + code * 3 + width) % SLOTS;
+          style = (code == int'(OP_SUM_SAT)) ? STYLE_HALF : $urandom_range(0, 3);
+          m.configure_slot(slot_index, (beats + code) % JOBS, beats, 6, op_e'(code),
+                           lane_e'(width));
+          m.chunk_ops(slot_index, 1'b0, 5, 0, style);
+          m.add_op(ACT_RESEND, 1'b0, slot_index, 1'b0, 3, 0, style);
+
+          // Two chunks on the versions of one slot, interleaved op by op
+          m.add_op(ACT_STORE, 1'b0, slot_index, 1'b1, 0, 0, style);
+          m.add_op(ACT_STORE, 1'b0, slot_index, 1'b0, 0, 0, style);
+          for (int k = 1; k <= 4; k++) begin
+            m.add_op(ACT_ADD, k == 4, slot_index, 1'b1, k, 0, style);
+            m.add_op(ACT_ADD, k == 4, slot_index, 1'b0, k, 0, style);
+          end
+          m.add_op(ACT_RESEND, 1'b0, slot_index, 1'b1, 2, 0, style);
+        end
+      end
+      wait_idle();
+      $display("tb_reduce_accum: back-to-back ADDs at P=%0d, %0d checks, %0d errors so far", beats,
+               m.checks - start, m.errors);
+    end
+  endtask
+
+  // RESEND right behind the op that completes the chunk
+  task automatic test_resend_in_flight();
+    for (int beats = 1; beats <= MAX_BEATS; beats++) begin
+      int start;
+      start = m.checks;
+      for (int code = 0; code < NUM_OPS; code++) begin
+        int slot_index;
+        int style;
+        slot_index = (beats * 5 + code) % SLOTS;
+        style = $urandom_range(0, 3);
+        m.configure_slot(slot_index, code, beats, 2, op_e'(code), lane_e'($urandom_range(0, 2)));
+
+        // ADD that completes, then RESENDs of it at once
+        m.chunk_ops(slot_index, 1'b0, 1, 0, style);
+        m.add_op(ACT_RESEND, 1'b0, slot_index, 1'b0, 0, 0, style);
+        m.add_op(ACT_RESEND, 1'b0, slot_index, 1'b0, 1, 0, style);
+
+        // Completing ADD on the other version between a RESEND and its version's next chunk
+        m.chunk_ops(slot_index, 1'b1, 1, 0, style);
+        m.add_op(ACT_RESEND, 1'b0, slot_index, 1'b1, 1, 0, style);
+        m.chunk_ops(slot_index, 1'b0, 1, 0, style);
+        m.add_op(ACT_RESEND, 1'b0, slot_index, 1'b0, 0, 0, style);
+        m.add_op(ACT_RESEND, 1'b0, slot_index, 1'b1, 0, 0, style);
+
+        // ADD without result right before a RESEND of the other version
+        m.add_op(ACT_STORE, 1'b0, slot_index, 1'b1, 0, 0, style);
+        m.add_op(ACT_RESEND, 1'b0, slot_index, 1'b0, 1, 0, style);
+        m.add_op(ACT_ADD, 1'b1, slot_index, 1'b1, 1, 0, style);
+        m.add_op(ACT_RESEND, 1'b0, slot_index, 1'b1, 0, 0, style);
+
+        // N = 1: STORE with result, then its RESEND
+        m.configure_slot(slot_index, code, beats, 1, op_e'(code), lane_e'($urandom_range(0, 2)));
+        m.add_op(ACT_STORE, 1'b1, slot_index, 1'b0, 0, 0, style);
+        m.add_op(ACT_RESEND, 1'b0, slot_index, 1'b0, 0, 0, style);
+        m.add_op(ACT_STORE, 1'b1, slot_index, 1'b0, 0, 0, style);
+        m.add_op(ACT_DROP, 1'b0, slot_index, 1'b0, 0, 0, style);
+        m.add_op(ACT_RESEND, 1'b0, slot_index, 1'b0, 0, 0, style);
+      end
+      wait_idle();
+      $display("tb_reduce_accum: RESEND in flight at P=%0d, %0d checks, %0d errors so far", beats,
+               m.checks - start, m.errors);
+    end
+  endtask
+
+  task automatic test_random();
+    for (int part = 0; part < 4; part++) begin
+      m.random_stream(RANDOM_OPS / 4, 1, MAX_BEATS, 1'b1);
+      wait_idle();
+      m.report_progress($sformatf("random part %0d", part));
+    end
+    m.check_coverage();
+  endtask
+
+  task automatic test_credit_stall();
+    for (int part = 0; part < 4; part++) begin
+      m.random_stream(STALL_OPS / 4, 1, MAX_BEATS, part[0]);
+      wait_idle();
+      m.report_progress($sformatf("credit stalls part %0d", part));
+    end
+  endtask
+
+  // Streams with ops always offered and credits back at once: slots plus a fixed latency
+  task automatic test_rate();
+    int    first_op[$];
+    int    last_op [$];
+    string names   [$];
+    int    latency;
+    int    bad_streams;
+
+    // A lone op gives the latency, then for each P a random stream and an ADD chain
+    for (int stream = 0; stream <= 2 * MAX_BEATS + 1; stream++) begin
+      int beats;
+      beats = (stream + 1) / 2;
+      wait_idle();
+      first_op.push_back(m.all_ops.size());
+      if (stream == 0) begin
+        m.configure_slot(0, 0, 1, 2, OP_SUM, LANE_8);
+        m.add_op(ACT_STORE, 1'b0, 0, 1'b0, 0, 0, STYLE_RANDOM);
+        names.push_back("lone STORE");
+      end else if (stream > 2 * MAX_BEATS) begin
+        m.random_stream(RATE_MIXED_OPS, 1, MAX_BEATS, 1'b0);
+        names.push_back("mixed P");
+      end else if (stream % 2 == 1) begin
+        m.random_stream(RATE_STREAM_OPS, beats, beats, 1'b0);
+        names.push_back($sformatf("P=%0d", beats));
+      end else begin
+        // ADDs without result on one version, then on both versions in turn
+        m.configure_slot(beats, beats % JOBS, beats, 8, op_e'(beats % NUM_OPS),
+                         lane_e'(beats % NUM_LANES));
+        m.chunk_ops(beats, 1'b0, 7, 0, STYLE_RANDOM);
+        m.add_op(ACT_STORE, 1'b0, beats, 1'b1, 0, 0, STYLE_RANDOM);
+        m.add_op(ACT_STORE, 1'b0, beats, 1'b0, 0, 0, STYLE_RANDOM);
+        for (int k = 1; k < 8; k++) begin
+          m.add_op(ACT_ADD, k == 7, beats, 1'b1, k, 0, STYLE_RANDOM);
+          m.add_op(ACT_ADD, k == 7, beats, 1'b0, k, 0, STYLE_RANDOM);
+        end
+
+        // Then mostly ADDs without result spread over four more slots
+        for (int i = 1; i <= 4; i++) begin
+          m.configure_slot(beats + 8 * i, i, beats, 8, op_e'(i), lane_e'(i % NUM_LANES));
+        end
+        for (int k = 0; k < RATE_CHAIN_OPS; k++) begin
+          m.protocol_op(beats + 8 * $urandom_range(1, 4), 1'($urandom_range(0, 1)), 0);
+        end
+        names.push_back($sformatf("P=%0d ADD chain", beats));
+      end
+      last_op.push_back(m.all_ops.size() - 1);
+    end
+    wait_idle();
+
+    // Cycles from the first offer to the last release, against the sum of slots
+    latency = 0;
+    bad_streams = 0;
+    foreach (first_op[i]) begin
+      longint slots;
+      longint took;
+      int     slips;
+      slots = 0;
+      slips = 0;
+      for (int k = first_op[i]; k <= last_op[i]; k++) begin
+        longint spacing;
+        slots += m.all_ops[k].slots;
+        if (k == first_op[i]) begin
+          continue;
+        end
+        spacing = m.all_ops[k].release_cycle - m.all_ops[k-1].release_cycle;
+        if (spacing != m.all_ops[k].slots) begin
+          slips++;
+          if (slips <= 4) begin
+            $display("tb_reduce_accum: %s: %s released %0d cycles after %s, for %0d slots",
+                     names[i], m.op_text(m.all_ops[k]), spacing, m.op_text(m.all_ops[k-1]),
+                     m.all_ops[k].slots);
+          end
+        end
+      end
+      took = m.all_ops[last_op[i]].release_cycle - m.all_ops[first_op[i]].offer_cycle;
+      if (i == 0) begin
+        latency = int'(took - slots);
+      end
+      $display("tb_reduce_accum: rate %s: %0d ops, %0d slots, %0d cycles, latency %0d, %0d slips",
+               names[i], last_op[i] - first_op[i] + 1, slots, took, took - slots, slips);
+      m.checks++;
+      if (took - slots != latency) begin
+        bad_streams++;
+      end
+    end
+    $display("tb_reduce_accum: rate latency %0d cycles, %0d of %0d streams off it", latency,
+             bad_streams, first_op.size() - 1);
+    m.check(bad_streams == 0, $sformatf(
+            "rate: %0d streams take longer than their slots", bad_streams));
+  endtask
+
+  function automatic int check_floor();
+    case (m.test_name)
+      "basic": return 40;
+      "b2b": return 20000;
+      "resend_in_flight": return 10000;
+      "credit_stall": return 20000;
+      "random": return 50000;
+      "rate": return 10000;
+      default: return 1;
+    endcase
+  endfunction
+
+  task automatic finish_test(input bit completed);
+    int floor;
+    floor = check_floor();
+    $display("tb_reduce_accum: %0d clamping ops, %0d clamped beats, %0d saturate events",
+             m.cover_clamp_ops, m.clamp_beats_total, m.sat_events_total);
+    $display("tb_reduce_accum: %0d ops, %0d checks (floor %0d), %0d errors, %0d cycles",
+             m.all_ops.size(), m.checks, floor, m.errors, m.cycle);
+    if (completed && m.errors == 0 && m.checks >= floor) begin
+      $display("TEST PASSED");
+    end else begin
+      $error("TEST FAILED: %0d errors in %0d checks, floor %0d", m.errors, m.checks, floor);
+    end
+    $finish;
+  endtask
+
+  initial begin
+    string credit_name;
+    void'($value$plusargs("test=%s", m.test_name));
+    credit_name = "random";
+    void'($value$plusargs("credit=%s", credit_name));
+    case (credit_name)
+      "at_once": m.credit_mode = CREDIT_AT_ONCE;
+      "stall":   m.credit_mode = CREDIT_STALL;
+      default:   m.credit_mode = CREDIT_RANDOM;
+    endcase
+    $display("tb_reduce_accum: test %s, credits %s", m.test_name, credit_name);
+
+    // Start with empty buffer rows and no known chunk data
+    foreach (m.buffer_owner[i]) begin
+      m.buffer_owner[i] = -1;
+    end
+    for (int s = 0; s < SLOTS; s++) begin
+      for (int v = 0; v < 2; v++) begin
+        for (int b = 0; b < MAX_BEATS; b++) begin
+          m.store_known[s][v][b] = 1'b0;
+        end
+      end
+    end
+    reset_unit();
+
+    case (m.test_name)
+      "basic": test_basic();
+      "b2b": test_b2b();
+      "resend_in_flight": test_resend_in_flight();
+      "credit_stall": test_credit_stall();
+      "random": test_random();
+      "rate": test_rate();
+      default: m.fail($sformatf("unknown test %s", m.test_name));
+    endcase
+    read_back();
+    finish_test(1'b1);
+  end
+
+endmodule
