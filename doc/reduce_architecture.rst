@@ -202,8 +202,9 @@ The accumulator has three stages:
        header slot first when the op sends a packet, then one slot for each
        of the P beats. A beat of ``ACT_ADD`` or ``ACT_RESEND`` reads its bank,
        and a beat of ``ACT_STORE`` or ``ACT_ADD`` reads its packet buffer row.
-       ``ACT_DROP`` takes one slot. The last slot of an op releases its P
-       buffer rows.
+       ``ACT_DROP`` takes one slot. The op's P buffer rows are released in
+       the cycle after its last slot, when the last read data has been
+       taken.
    * - X
      - The stored operand is taken from the youngest of the W stage, the
        write queue (youngest entry first) and the bank's read data that
@@ -222,9 +223,12 @@ and the bypass always finds the newest value of a row that is not yet in its
 bank. The queue has two entries. R holds a slot that reads a bank only when
 the queue is full, W pushes and the read falls in the bank of the oldest
 entry, the one case in which the queue could not take the push. A beat whose
-row X is about to write skips its bank read, because W supplies the operand
-in the next cycle, and so a stream of parts on one slot version does not
-fight its own writes for the bank. Slots that read no bank (a header, a beat
+row X or W is about to write skips its bank read, so a stream of parts on one
+slot version does not fight its own writes for the bank. When X holds the
+write, W supplies the operand in the next cycle. When W holds it, W's beat
+enters the queue even if its bank is free, so that the queue supplies it. R
+also works out the operand's source (W, a queue entry or a bank) for the beat
+it issues and registers it, so the multiplexer in X starts from flops. Slots that read no bank (a header, a beat
 of ``ACT_STORE``, a drop) are never held back by the queue.
 
 Reads never wait and the macros' read data is used in the cycle after the
