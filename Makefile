@@ -8,6 +8,8 @@ JOBS ?= $(shell nproc)
 VERILATOR ?= 1
 RTL_F := rtl/frb_rtl.f
 SIM_F := rtl/frb_sim.f
+REDUCE_F := rtl/frb_reduce.f
+REDUCE_SIM_F := rtl/frb_reduce_sim.f
 LAYOUT_SETS := 64
 TEST_LISTS := $(wildcard dv/*/tests.txt dv/unit/*/tests.txt)
 FORMAL_PROOFS := $(wildcard formal/*.sby)
@@ -23,7 +25,7 @@ include tools/flow.mk
 
 RUN_TESTS := dv/run_tests.sh --out $(BUILD)/test --jobs $(JOBS)
 
-.PHONY: all lint lint-lists test test-verilator elab synth gls mutants coverage model clean tools-check tool-versions formal
+.PHONY: all lint lint-lists test test-verilator elab synth synth-cache synth-reduce gls mutants coverage model clean tools-check tool-versions formal
 
 all: lint test elab
 
@@ -35,7 +37,13 @@ lint-lists:
 	@for f in $(wildcard rtl/sim/*.sv rtl/chk/*.sv); do \
 	  grep -qx "$$f" $(SIM_F) || { echo "$$f is missing from $(SIM_F)"; exit 1; }; \
 	done
-	@for f in $$(grep -v '^-' $(RTL_F) $(SIM_F) | cut -d: -f2); do \
+	@for f in rtl/reduce/*.sv; do \
+	  grep -qx "$$f" $(REDUCE_F) || { echo "$$f is missing from $(REDUCE_F)"; exit 1; }; \
+	done
+	@for f in $(wildcard rtl/reduce/chk/*.sv); do \
+	  grep -qx "$$f" $(REDUCE_SIM_F) || { echo "$$f is missing from $(REDUCE_SIM_F)"; exit 1; }; \
+	done
+	@for f in $$(grep -v '^-' $(RTL_F) $(SIM_F) $(REDUCE_F) $(REDUCE_SIM_F) | cut -d: -f2); do \
 	  [ -f "$$f" ] || { echo "$$f is listed but missing"; exit 1; }; \
 	done
 	@for f in $(wildcard rtl/sim/*.sv); do \
@@ -54,6 +62,10 @@ lint: lint-lists
 	slang --quiet -Wextra -Wundriven-port -Werror --top frb_top -f $(SIM_F)
 	@echo "lint: slang, $(LAYOUT_SETS) sets"
 	slang --quiet -Wextra -Wundriven-port -Werror --top frb_top -G SETS=$(LAYOUT_SETS) -f $(SIM_F)
+	@echo "lint: Verilator, reduction engine"
+	verilator --lint-only -Wall lint/verilator.vlt --top-module frb_reduce -f $(REDUCE_SIM_F)
+	@echo "lint: slang, reduction engine"
+	slang --quiet -Wextra -Wundriven-port -Werror --top frb_reduce -f $(REDUCE_SIM_F)
 	@echo "lint passed"
 
 test:
@@ -65,15 +77,22 @@ test-verilator:
 elab:
 	$(ELAB_CMD) -f $(RTL_F)
 	$(ELAB_CMD) -G SETS=$(LAYOUT_SETS) -f $(RTL_F)
+	$(ELAB_REDUCE_CMD) -f $(REDUCE_F)
 	@echo "elab passed"
 
-synth:
+synth: synth-cache synth-reduce
+
+synth-cache:
 	@mkdir -p $(BUILD)/synth
 	$(SYNTH_CMD) $(BUILD)/synth $(RTL_F) syn/frb_top.sdc 2>&1 | tee $(BUILD)/synth/synth.log
 
+synth-reduce:
+	@mkdir -p $(BUILD)/synth/reduce
+	$(SYNTH_REDUCE_CMD) $(BUILD)/synth/reduce $(REDUCE_F) syn/frb_reduce.sdc 2>&1 | tee $(BUILD)/synth/reduce/synth.log
+
 # Synthesize again when the netlist is missing or older than an input
 $(NETLIST): $(SYNTH_SOURCES)
-	$(MAKE) synth
+	$(MAKE) synth-cache
 
 gls: $(NETLIST)
 	dv/run_gls.sh --out $(BUILD)/gls --jobs $(JOBS) --sim $(GLS_RUN) --netlist $(NETLIST) \
