@@ -40,9 +40,14 @@ if [[ ${1:-} == --one ]]; then
   awk -v n="$line" -v text="$new" 'NR == n { print text; next } { print }' "$root/$file" >"$dir/$file"
   cmp -s "$root/$file" "$dir/$file" && status "unchanged: the new text equals the old"
 
-  # Check that the mutant builds
-  if ! (cd "$dir" && verilator --lint-only -Wno-fatal -Wno-lint -Wno-style --top-module frb_top \
-    -f rtl/frb_sim.f) >"$dir/build.log" 2>&1; then
+  # Check that the mutant builds, in the block that holds its file
+  top=frb_top
+  flist=rtl/frb_sim.f
+  case $file in
+    rtl/reduce/*) top=frb_reduce flist=rtl/frb_reduce_sim.f ;;
+  esac
+  if ! (cd "$dir" && verilator --lint-only -Wno-fatal -Wno-lint -Wno-style --top-module "$top" \
+    -f "$flist") >"$dir/build.log" 2>&1; then
     status "no-build: see $dir/build.log"
   fi
 
