@@ -148,9 +148,10 @@ Each clock does the following, in the order of the architecture:
    sends a packet, then one slot a beat, or one slot for ``ACT_DROP``. An
    output slot needs a credit. A beat of ``ACT_ADD`` or ``ACT_RESEND`` reads
    its bank, unless X holds a write of the same row, whose value W will then
-   supply. R holds a bank read only while the queue is full, W pushes and the
-   read falls in the bank of the queue's head. The read data reaches X in the
-   next cycle.
+   supply, or W, whose beat then enters the queue so that the queue can
+   supply it. R holds a bank read only while the queue is full, W pushes and
+   the read falls in the bank of the queue's head. The read data reaches X in
+   the next cycle.
 #. X takes the operand from W, else from the youngest queue entry of the same
    row, else from the bank's read data, and computes the beat's value.
 #. The queue head writes its bank unless R reads that bank.
@@ -185,6 +186,8 @@ value that the checks see.
        the bank holds the newest value of the watched row.
    * - Queue
      - The queue never holds more than two entries.
+   * - Ports
+     - No bank is written twice in one cycle, by the queue's head and by W.
    * - Rate
      - R never holds a slot while it has the credit that the slot needs and
        the queue is empty (``CHECK_RATE``).
@@ -227,8 +230,9 @@ two clocks, and in the third clock R holds beat 2 with the queue empty and no
 bank read in flight. The design review of the engine lists the case as D1.
 
 The model now follows the rules of the design, which the architecture states:
-R skips the bank read of a beat whose row X is writing, W writes its bank
-directly unless R reads that bank or a queued beat waits for it, a push may
+R skips the bank read of a beat whose row X or W is writing, W writes its
+bank directly unless R reads that bank, a queued beat waits for it or a
+skipped read relies on W's beat, a push may
 follow the head's write in the same cycle, and R holds only a bank read that
 would block the head of a full queue while W pushes. It runs with
 ``CHECK_RATE`` set and finds no error.
@@ -288,7 +292,7 @@ model. These are deliberate test faults, never part of the models in
      - W writes its bank directly whenever R does not read that bank, even
        while a queued beat waits for it.
      - accumulator
-     - writes to one row land out of order
+     - two writes to one bank in one cycle
    * - A6
      - R never holds a bank read for a full queue.
      - accumulator
@@ -316,9 +320,9 @@ proof, which runs on one thread after the search.
      - 1 s
      - no error
    * - ``frb_reduce_accum``
-     - 5,369,896
-     - 14,693,064
-     - 96 s
+     - 5,449,024
+     - 14,911,104
+     - 110 s
      - no error
 
 A copy of the slot model with three workers, three chunks and channels of

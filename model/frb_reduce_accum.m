@@ -208,7 +208,10 @@ var
   operand : val_t;
   entry : wq_rec;
   drain : boolean;
+  drain_bank : bank_t;
   skip : boolean;
+  skip_w : boolean;
+  hold_w : boolean;
   bank_read : boolean;
   qbank : boolean;
 begin
@@ -217,6 +220,8 @@ begin
   clear_stage(next_w);
   issue := false;
   skip := false;
+  skip_w := false;
+  hold_w := false;
   bank_read := false;
   qbank := false;
   last := false;
@@ -248,14 +253,19 @@ begin
       slot.beat := slot.output ? pos - 1 : pos;
     endif;
 
+    -- Skip the bank read of a row that X or W is writing
     skip := writes(x_stage) & reads(slot) & x_stage.beat = slot.beat & x_stage.version = slot.version;
-    bank_read := reads(slot) & !skip;
+    skip_w := writes(w_stage) & reads(slot) & w_stage.beat = slot.beat & w_stage.version = slot.version;
+    bank_read := reads(slot) & !skip & !skip_w;
     issue := (!slot.output | credits > 0)
            & !(bank_read & wq_count = WQ_DEPTH & writes(w_stage) & bank_of(wq[0].beat) = bank_of(slot.beat)
                & (qbank | bank_of(w_stage.beat) = bank_of(slot.beat)));
     if CHECK_RATE & !issue & (!slot.output | credits > 0) & wq_count = 0 then
       error "R holds a slot with a credit although the write queue is empty";
     endif;
+
+    -- Keep W's beat visible in the queue for a read that relies on it
+    hold_w := issue & skip_w & !skip;
 
     if issue then
       if bank_read then
@@ -323,7 +333,9 @@ begin
 
   -- Queue head writes its bank unless R reads that bank
   drain := wq_count > 0 & !(read_valid & read_bank = bank_of(wq[0].beat));
+  undefine drain_bank;
   if drain then
+    drain_bank := bank_of(wq[0].beat);
     land(wq[0]);
     for i : wq_index_t do
       if i + 1 < wq_count then
@@ -345,7 +357,9 @@ begin
       if watched(w_stage.beat, w_stage.version) then
         entry.data := w_stage.data;
       endif;
-      if !qbank & !(read_valid & read_bank = bank_of(w_stage.beat)) then
+      if !qbank & !hold_w & !(read_valid & read_bank = bank_of(w_stage.beat)) then
+        -- Each bank is single-ported
+        assert !(drain & drain_bank = bank_of(w_stage.beat)) "two writes to one bank in one cycle";
         land(entry);
         if drain then
           wq_count := wq_count - 1;
