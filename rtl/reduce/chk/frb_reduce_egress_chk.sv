@@ -18,7 +18,8 @@ module frb_reduce_egress_chk
     input logic                                      out_tlast,
     input job_event_t                                egress_regs_retire,
     input logic                                      push_ready,
-    input logic       [$clog2(OUT_FIFO_DEPTH+1)-1:0] out_count
+    input logic       [$clog2(OUT_FIFO_DEPTH+1)-1:0] out_count,
+    input logic       [                   JOB_W-1:0] push_job_q
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -111,6 +112,13 @@ module frb_reduce_egress_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     egress_regs_retire.valid |-> egress_regs_retire.job == out_job);
 
+  // Change the job label only with a pushed header
+  a_job_label_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(accum_egress_valid && accum_egress_beat.header) |=> $stable(
+      push_job_q
+  ));
+
   // Cover points
   c_out_stall_full :
   cover property (@(posedge clk) disable iff (!rst_n)
@@ -130,5 +138,6 @@ bind frb_reduce_egress frb_reduce_egress_chk u_frb_reduce_egress_chk (
     .out_tlast          (out_tlast),
     .egress_regs_retire (egress_regs_retire),
     .push_ready         (push_ready),
-    .out_count          (out_count)
+    .out_count          (out_count),
+    .push_job_q         (push_job_q)
 );
