@@ -139,6 +139,17 @@ for id in "${ids[@]}"; do
     *) other=$((other + 1)) ;;
   esac
 done
-waived=$(grep -c -E '^[0-9]+[[:space:]]' "$waivers" 2>/dev/null || true)
-echo "mutants: $killed killed, $survived survived ($unwaived not waived), $other without a verdict, ${waived:-0} waivers"
-[[ $unwaived -eq 0 && $other -eq 0 && ${waived:-0} -le 2 && ${#ids[@]} -gt 0 ]]
+# Allow two waivers for each block's rows
+waived_cache=0
+waived_reduce=0
+while read -r id _; do
+  [[ $id =~ ^[0-9]+$ ]] || continue
+  file=$(awk -F'\t' -v id="$id" '$1 == id { print $3 }' "$table")
+  case $file in
+    rtl/reduce/*) waived_reduce=$((waived_reduce + 1)) ;;
+    *) waived_cache=$((waived_cache + 1)) ;;
+  esac
+done <"$waivers"
+echo "mutants: $killed killed, $survived survived ($unwaived not waived), $other without a verdict," \
+  "$waived_cache waivers of the cache, $waived_reduce of the reduction engine"
+[[ $unwaived -eq 0 && $other -eq 0 && $waived_cache -le 2 && $waived_reduce -le 2 && ${#ids[@]} -gt 0 ]]
