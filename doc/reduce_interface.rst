@@ -340,7 +340,8 @@ APB4 accesses
 -------------
 
 Every access completes without wait states. ``apb_pready`` is low while
-``rst_n`` is low. On a write, a byte whose ``apb_pstrb`` bit is low keeps its
+``rst_n`` is low. ``apb_prdata`` is zero except in the access phase of a
+read, and ``apb_pslverr`` is low except in an access phase. On a write, a byte whose ``apb_pstrb`` bit is low keeps its
 old value, and the checks below are made on the merged value. A write that is
 refused sets ``apb_pslverr`` and changes nothing at all. The cases are:
 

@@ -98,7 +98,9 @@ Agents
    * - Port checker
      - Assertions on the stream and APB rules, known outputs, quiet outputs
        in reset, and ``in_tready`` and ``apb_pready`` low in the first cycle
-       after reset
+       after reset. Out of reset it also requires ``apb_prdata`` to be zero
+       in every cycle that is not the access phase of a read, and
+       ``apb_pslverr`` to be low in every cycle that is not an access phase
 
 Each worker sends its part of chunk k of a slot on version k mod 2, waits for
 the RESULT or RESEND and sends the same packet again when its time-out

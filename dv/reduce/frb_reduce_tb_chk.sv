@@ -12,6 +12,7 @@ module frb_reduce_tb_chk
     input logic              out_tlast,
     input logic              psel,
     input logic              penable,
+    input logic              pwrite,
     input logic              pready,
     input logic              pslverr,
     input logic [      31:0] prdata,
@@ -58,6 +59,15 @@ module frb_reduce_tb_chk
   a_out_last_low :
   assert property (@(posedge clk) disable iff (!rst_n) !out_tvalid |-> !out_tlast)
   else $error("out_tlast high while out_tvalid is low");
+
+  // Read data and error only in an access phase
+  a_apb_prdata_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n) !(psel && penable && !pwrite) |-> prdata == '0)
+  else $error("apb_prdata nonzero outside the access phase of a read");
+
+  a_apb_pslverr_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n) !(psel && penable) |-> !pslverr)
+  else $error("apb_pslverr high outside an access phase");
 
   // Accesses complete without wait states
   a_apb_no_wait :

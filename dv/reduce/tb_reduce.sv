@@ -46,6 +46,7 @@ module tb_reduce;
       .out_tlast (bus.out_tlast),
       .psel      (bus.psel),
       .penable   (bus.penable),
+      .pwrite    (bus.pwrite),
       .pready    (bus.pready),
       .pslverr   (bus.pslverr),
       .prdata    (bus.prdata),
