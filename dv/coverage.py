@@ -11,8 +11,12 @@ import sys
 LIMIT = 90.0
 KNOWN = "dv/known_failures.txt"
 WAIVERS = "dv/coverage_waivers.txt"
-CHECKERS = "rtl/chk"
-PLAN = "doc/test_plan.rst"
+# Each block: name, RTL folder, checker folder and test plan
+BLOCKS = [
+    ("cache", "rtl", "rtl/chk", "doc/test_plan.rst"),
+    ("reduction engine", "rtl/reduce", "rtl/reduce/chk", "doc/reduce_test_plan.rst"),
+]
+CHECKERS = [block[2] for block in BLOCKS]
 POINT_NAME = re.compile(r"c_\w+$")
 
 
@@ -138,90 +142,17 @@ covers = collections.Counter()
 for point, count in read_points(merged):
     kind = point["t"]
     if kind == "user":
-        if os.path.dirname(point["f"]) != CHECKERS:
-            fail(f"cover point outside {CHECKERS}: {point['f']}:{point['l']}")
+        if os.path.dirname(point["f"]) not in CHECKERS:
+            fail(f"cover point outside {' and '.join(CHECKERS)}: {point['f']}:{point['l']}")
         covers[cover_name(point, merged)] += count
     elif kind in ("line", "branch"):
-        if os.path.dirname(point["f"]) == "rtl":
-            key = (point["f"], int(point["l"]), point["n"], kind, point.get("o", ""))
-            counts[key] += count
+        key = (point["f"], int(point["l"]), point["n"], kind, point.get("o", ""))
+        counts[key] += count
     else:
         fail(f"{merged}: unknown point type {kind!r} at {point['f']}:{point['l']}")
-
-# Count per file, leaving out waived points
-sources = sorted(glob.glob("rtl/*.sv"))
-table = {name: {"line": [0, 0], "branch": [0, 0], "waived": 0} for name in sources}
-uncovered = []
-for (name, line, _, kind, what), count in sorted(counts.items()):
-    waiver = next((w for w in waived[name] if w[0] <= line <= w[1]), None)
-    if waiver:
-        waiver[2] += 1
-        table[name]["waived"] += 1
-        continue
-    table[name][kind][1] += 1
-    if count:
-        table[name][kind][0] += 1
-    else:
-        uncovered.append(f"{name}:{line} {kind} {what}")
-for name in sources:
-    row = table[name]
-    # Fail on a source that holds code but has no point, because no test built it
-    if row["line"][1] + row["waived"] == 0 and re.search(r"\balways", open(name).read()):
-        fail(f"{name} holds procedural code but no test reached it")
 for name, ranges in waived.items():
-    for first, last, used in ranges:
-        if not used:
-            fail(f"waiver {name} {first}-{last} matches no point")
-
-# Report per file and in total
-total = {"line": [0, 0], "branch": [0, 0]}
-lines = [f"{'File':28} {'Lines':>19} {'Branches':>19} {'Waived':>7}"]
-for name in sources:
-    row = table[name]
-    for kind in total:
-        total[kind] = [a + b for a, b in zip(total[kind], row[kind])]
-    lines.append(f"{name:28} {share(*row['line'])} {share(*row['branch'])} {row['waived']:7}")
-lines.append(f"{'Total':28} {share(*total['line'])} {share(*total['branch'])}")
-report = "\n".join(lines) + "\n"
-print(report, end="")
-with open(os.path.join(out, "report.txt"), "w") as target:
-    target.write(report)
-with open(os.path.join(out, "uncovered.txt"), "w") as target:
-    target.write("\n".join(uncovered) + "\n")
-print(f"coverage: {len(uncovered)} points not covered, listed in {out}/uncovered.txt")
-
-# List the cover points of the checkers: label, then cover property
-declared = {}
-for path in sorted(glob.glob(os.path.join(CHECKERS, "*.sv"))):
-    text = open(path).read()
-    for match in re.finditer(r"^\s*(c_\w+)\s*:\s*cover\s+property\b", text, re.M):
-        module = re.findall(r"^module\s+(\w+)", text[:match.start()], re.M)
-        if not module:
-            fail(f"{path}: cover {match[1]} outside a module")
-        if match[1] in declared:
-            fail(f"cover point {match[1]} is declared twice")
-        declared[match[1]] = module[-1]
-    labelled = re.findall(r"\bc_\w+\s*:\s*cover\s+property\b", text)
-    if len(re.findall(r"\bcover\s+property\b", text)) != len(labelled):
-        fail(f"{path} holds a cover property without a c_ label")
-if not declared:
-    fail(f"no cover points found in {CHECKERS}")
-
-# Every declared point is in the plan, and the plan names no other
-with open(PLAN) as source:
-    planned = set(re.findall(r"``(c_\w+)``", source.read()))
-for name in sorted(set(declared) - planned):
-    fail(f"cover point {name} is not named in {PLAN}")
-for name in sorted(planned - set(declared)):
-    fail(f"{PLAN} names cover point {name}, which no checker declares")
-
-# Every declared point is in the database, and the database holds no other
-for module, name in sorted(covers):
-    if declared.get(name) != module:
-        fail(f"{merged} holds cover {module}.{name}, which no checker declares")
-missing = [name for name in sorted(declared) if (declared[name], name) not in covers]
-for name in missing:
-    fail(f"cover point {declared[name]}.{name} is not in {merged}")
+    if not any(os.path.dirname(name) == block[1] for block in BLOCKS):
+        fail(f"waiver of {name}, which is in no block's RTL folder")
 
 # Name the tests that hit each point
 hit_by = collections.defaultdict(list)
@@ -231,33 +162,122 @@ for path in sorted(files):
         if point["t"] == "user" and count:
             hit_by[cover_name(point, path)[1]].append(test)
 
-# Report every point with its hits
-lines = [f"{'Point':40} {'Module':22} {'Hits':>10} {'Tests':>6}  First tests"]
-missed = []
-for name in sorted(declared):
-    count = covers[(declared[name], name)]
-    tests = hit_by.get(name, [])
-    lines.append(f"{name:40} {declared[name]:22} {count:10} {len(tests):6}  {' '.join(tests[:4])}")
-    if not count:
-        missed.append(name)
-report = "\n".join(lines) + "\n"
-print(report, end="")
-with open(os.path.join(out, "points.txt"), "w") as target:
-    target.write(report)
-with open(os.path.join(out, "point_tests.txt"), "w") as target:
-    for name in sorted(declared):
-        target.write(f"{name} {' '.join(hit_by.get(name, []))}\n")
-print(f"coverage: {len(declared) - len(missed)} of {len(declared)} cover points hit, "
-      f"listed in {out}/points.txt")
 
-failed = False
-for kind in total:
-    hit, points = total[kind]
-    if not points or 100.0 * hit / points < LIMIT:
-        print(f"coverage: FAILED: {kind} coverage is below {LIMIT:.0f}%")
+# Report and judge one block: its RTL lines and branches, then its cover points
+def judge_block(block, rtl_dir, checkers, plan):
+    tag = block.replace(" ", "_")
+    sources = sorted(glob.glob(os.path.join(rtl_dir, "*.sv")))
+    table = {name: {"line": [0, 0], "branch": [0, 0], "waived": 0} for name in sources}
+    uncovered = []
+    for (name, line, _, kind, what), count in sorted(counts.items()):
+        if name not in table:
+            continue
+        waiver = next((w for w in waived[name] if w[0] <= line <= w[1]), None)
+        if waiver:
+            waiver[2] += 1
+            table[name]["waived"] += 1
+            continue
+        table[name][kind][1] += 1
+        if count:
+            table[name][kind][0] += 1
+        else:
+            uncovered.append(f"{name}:{line} {kind} {what}")
+    for name in sources:
+        row = table[name]
+        # Fail on a source that holds code but has no point, because no test built it
+        if row["line"][1] + row["waived"] == 0 and re.search(r"\balways", open(name).read()):
+            fail(f"{name} holds procedural code but no test reached it")
+        for first, last, used in waived.get(name, []):
+            if not used:
+                fail(f"waiver {name} {first}-{last} matches no point")
+
+    # Report per file and in total
+    total = {"line": [0, 0], "branch": [0, 0]}
+    lines = [f"{'File':36} {'Lines':>19} {'Branches':>19} {'Waived':>7}"]
+    for name in sources:
+        row = table[name]
+        for kind in total:
+            total[kind] = [a + b for a, b in zip(total[kind], row[kind])]
+        lines.append(f"{name:36} {share(*row['line'])} {share(*row['branch'])} {row['waived']:7}")
+    lines.append(f"{'Total, ' + block:36} {share(*total['line'])} {share(*total['branch'])}")
+    report = "\n".join(lines) + "\n"
+    print(report, end="")
+    with open(os.path.join(out, f"report_{tag}.txt"), "w") as target:
+        target.write(report)
+    with open(os.path.join(out, f"uncovered_{tag}.txt"), "w") as target:
+        target.write("\n".join(uncovered) + "\n")
+    print(f"coverage: {block}: {len(uncovered)} points not covered, listed in "
+          f"{out}/uncovered_{tag}.txt")
+
+    # List the cover points of the checkers: label, then cover property
+    declared = {}
+    for path in sorted(glob.glob(os.path.join(checkers, "*.sv"))):
+        text = open(path).read()
+        for match in re.finditer(r"^\s*(c_\w+)\s*:\s*cover\s+property\b", text, re.M):
+            module = re.findall(r"^module\s+(\w+)", text[:match.start()], re.M)
+            if not module:
+                fail(f"{path}: cover {match[1]} outside a module")
+            if match[1] in declared:
+                fail(f"cover point {match[1]} is declared twice")
+            declared[match[1]] = module[-1]
+        labelled = re.findall(r"\bc_\w+\s*:\s*cover\s+property\b", text)
+        if len(re.findall(r"\bcover\s+property\b", text)) != len(labelled):
+            fail(f"{path} holds a cover property without a c_ label")
+    if not declared:
+        fail(f"no cover points found in {checkers}")
+
+    # Every declared point is in the plan, and the plan names no other
+    with open(plan) as source:
+        planned = set(re.findall(r"``(c_\w+)``", source.read()))
+    for name in sorted(set(declared) - planned):
+        fail(f"cover point {name} is not named in {plan}")
+    for name in sorted(planned - set(declared)):
+        fail(f"{plan} names cover point {name}, which no checker declares")
+    missing = [name for name in sorted(declared) if (declared[name], name) not in covers]
+    for name in missing:
+        fail(f"cover point {declared[name]}.{name} is not in {merged}")
+
+    # Report every point with its hits
+    lines = [f"{'Point':40} {'Module':24} {'Hits':>10} {'Tests':>6}  First tests"]
+    missed = []
+    for name in sorted(declared):
+        count = covers[(declared[name], name)]
+        tests = hit_by.get(name, [])
+        lines.append(f"{name:40} {declared[name]:24} {count:10} {len(tests):6}  {' '.join(tests[:4])}")
+        if not count:
+            missed.append(name)
+    report = "\n".join(lines) + "\n"
+    print(report, end="")
+    with open(os.path.join(out, f"points_{tag}.txt"), "w") as target:
+        target.write(report)
+    with open(os.path.join(out, f"point_tests_{tag}.txt"), "w") as target:
+        for name in sorted(declared):
+            target.write(f"{name} {' '.join(hit_by.get(name, []))}\n")
+    print(f"coverage: {block}: {len(declared) - len(missed)} of {len(declared)} cover points "
+          f"hit, listed in {out}/points_{tag}.txt")
+
+    failed = False
+    for kind in total:
+        hit, points = total[kind]
+        if not points or 100.0 * hit / points < LIMIT:
+            print(f"coverage: FAILED: {block}: {kind} coverage is below {LIMIT:.0f}%")
+            failed = True
+    for name in missed:
+        print(f"coverage: FAILED: {block}: cover point {name} was never hit")
         failed = True
-for name in missed:
-    print(f"coverage: FAILED: cover point {name} was never hit")
-if failed or missed:
+    return declared, failed
+
+
+# Every cover point in the database belongs to one block's checkers
+declared_all = {}
+failed_any = False
+for block in BLOCKS:
+    declared, failed = judge_block(*block)
+    declared_all.update(declared)
+    failed_any = failed_any or failed
+for module, name in sorted(covers):
+    if declared_all.get(name) != module:
+        fail(f"{merged} holds cover {module}.{name}, which no checker declares")
+if failed_any:
     sys.exit(1)
 print("coverage passed")
