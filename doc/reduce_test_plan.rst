@@ -343,8 +343,29 @@ it.
    * - ``c_walks_queued``
      - A walk is queued while another runs
      - ``reduce_walk_order``, ``reduce_registers``
-   * - ``c_b2b_same_version_p1`` to ``c_b2b_same_version_p8``
-     - Two parts back to back on one slot version, one point for each P
+   * - ``c_b2b_same_version_p1``
+     - Two parts back to back on one slot version with P = 1
+     - ``reduce_perf_n32``
+   * - ``c_b2b_same_version_p2``
+     - Two parts back to back on one slot version with P = 2
+     - ``reduce_perf_n32``
+   * - ``c_b2b_same_version_p3``
+     - Two parts back to back on one slot version with P = 3
+     - ``reduce_perf_n32``
+   * - ``c_b2b_same_version_p4``
+     - Two parts back to back on one slot version with P = 4
+     - ``reduce_perf_n32``
+   * - ``c_b2b_same_version_p5``
+     - Two parts back to back on one slot version with P = 5
+     - ``reduce_perf_n32``
+   * - ``c_b2b_same_version_p6``
+     - Two parts back to back on one slot version with P = 6
+     - ``reduce_perf_n32``
+   * - ``c_b2b_same_version_p7``
+     - Two parts back to back on one slot version with P = 7
+     - ``reduce_perf_n32``
+   * - ``c_b2b_same_version_p8``
+     - Two parts back to back on one slot version with P = 8
      - ``reduce_perf_n32``
    * - ``c_bypass_w``
      - A chunk's stored data is read while a write of the same beats is
