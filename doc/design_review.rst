@@ -456,3 +456,150 @@ Every named test is run by ``make test``.
        the record must read back whole. The test takes the mask write refused
        or not, and expects it refused. It failed on the design before the fix,
        where beats 2 and 3 read zero, the evicted line as memory holds it.
+
+Reduction engine
+================
+
+The plan of the reduction engine was given, with the requirements, to one
+reviewer who had no part in it, and who worked ordinary operation, limits,
+mode changes and the budgets. Its four findings are E1 to E4. The budgets of
+the plan (bank accesses a packet, the output rate at N = 1, the result
+latency and the flops) were recomputed against the plan and held.
+
+The specification and microarchitecture that were written from the fixed
+plan (*Fribourg-LLC reduction engine interface* and *Fribourg-LLC reduction
+engine architecture*) were reviewed in the same way before the RTL was
+tested, on paper, by a reviewer who read only the requirements and those two
+documents. Its findings are D1 to D5. The accumulator's protocol model found
+D1 as well (*Fribourg-LLC reduction engine protocol models*). Every test
+named below is in ``dv/reduce`` or ``dv/unit/reduce_accum`` and is run by
+``make test`` in the simulator and in Verilator.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 27 25
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - E1
+     - N = 2. Worker A sends its part of version 0, times out and resends,
+       and the resend is delayed in the network. B's part completes the
+       chunk, and the RESULT to B is lost. A receives the RESULT and sends
+       its part of the next chunk on version 1, which clears A from the seen
+       mask of version 0. The delayed resend then arrives, finds A absent
+       and a count of 0, and starts version 0 again. B's resend of version 0
+       is now a duplicate of a chunk under way and is dropped for ever.
+     - high
+     - The network must keep each worker's packets in order in both
+       directions, while it may lose any of them. *Fribourg-LLC reduction
+       engine interface*, section Workers and network, states the rule and
+       the case that breaks without it.
+     - ``reduce_r1_stale_resend``: the trace with the delayed resend
+       delivered before A's next part, as the rule demands, and B's resend
+       answered with a RESEND. ``reduce_unordered_restart``: the trace
+       without the rule, checking the restart that the specification
+       describes. ``reduce_random_*``: workers that lose and resend in both
+       directions in order. The slot protocol model.
+   * - E2
+     - Job A (slots 0 to 7) has four packets queued behind a stalled output
+       and is disabled, so it is busy. Job B is set on slots 0 to 7 and
+       enabled. An overlap check against enabled jobs alone lets it through,
+       the walker clears the slots, and A's queued packets then write stale
+       seen bits and data into B's slots.
+     - high
+     - An enable or CLEAR is refused while the job's range overlaps a job
+       that is enabled, busy or clearing. CLEAR is a command of its own,
+       given only to a disabled and idle job.
+     - ``reduce_r2_busy_overlap``: the output is stalled with packets of A
+       queued, A is disabled, and an enable and a CLEAR of B are refused.
+       Once the queue drains both are taken and B's results are checked in
+       full.
+   * - E3
+     - N = 2. Version 1 completes, A receives the RESULT and B's copy is
+       lost. A sends on version 0. Software disables and enables the job,
+       and the enable clears the slots. B's resend of version 1 finds an
+       empty seen mask and is stored as the first part of a new chunk
+       without a RESEND, so B and the version 0 chunk wait for ever.
+     - high
+     - Enable and disable keep the slot state, so a disable is a pause. A
+       configuration write leaves the job unclean, only CLEAR cleans it,
+       and an enable is refused while the job is unclean.
+     - ``reduce_r3_pause_clear``: a pause and resume after a lost RESULT,
+       and the unclean, CLEAR and refused-enable sequence.
+       ``reduce_random_*``: pauses and resumes in mid-traffic with losses.
+   * - E4
+     - 8-bit lanes with signed saturation, N = 3, parts +100, +100 and
+       -100. In the order A, B, C the sum clamps at 127 and ends at 27. In
+       the order A, C, B it ends at 100. Losses and resends change the
+       order, so one chunk gives two results.
+     - medium
+     - Signed saturation is not offered. SUM wraps or saturates unsigned,
+       MIN and MAX are exact, so every operation gives one result in any
+       order. The sticky flag reports unsigned saturation only.
+     - ``reduce_r4_sat_orders``: the same chunks delivered in shuffled
+       orders with SUM_SAT, each checked against the exact result and the
+       SATURATED flag.
+   * - D1
+     - N = 1, P = 8, contributions back to back, output ready. The
+       accumulator issued a beat that writes only when the write queue had
+       room for it and for every writing beat in X and W. With two writing
+       beats in flight and a two-entry queue it held every third slot, so a
+       packet took 12 slots against 9 input cycles, the packet buffer
+       filled and ``in_tready`` fell for every P of 3 or more.
+     - high
+     - Only a slot that reads a bank is held back, and only when the queue
+       is full, W pushes and the read would block the queue's oldest entry.
+       A slot that reads the row which X is about to write skips the read,
+       because the bypass from W supplies the operand.
+     - ``reduce_perf_n1`` and ``reduce_perf_n32``: ``in_tready`` never low
+       at every P with N = 1 and with back-to-back parts on one slot
+       version. ``reduce_accum_rate``: the exact slot count of a stream.
+       The accumulator model with the design's rule.
+   * - D2
+     - The packet buffer and the slot table must be read and written in one
+       cycle, and every ``fakeram7`` macro has one port, so the two RAMs
+       would be built from about 12,900 flops.
+     - none
+     - Not a fault. The one-read one-write wrapper maps both RAMs onto the
+       platform's ``fakeregfile`` register-file macros, six 32 x 46 for the
+       buffer and two 64 x 64 for the table.
+     - ``make synth-reduce``: the cell report lists four
+       ``fakeram7_256x256``, six ``fakeregfile_32x46`` and two
+       ``fakeregfile_64x64``, and the engine has 3,929 flops against 5,000.
+   * - D3
+     - Jobs 0 and 1 share slots and both are cleared. Job 1 is enabled,
+       takes one part and is disabled. Job 0 is still clean and can be
+       enabled, and its part is added to job 1's partial chunk. In a second
+       case job 0 is paused mid-chunk and job 1 is cleared over the shared
+       slots, so job 0's resends start new chunks after it resumes and it
+       hangs.
+     - high
+     - An enable or CLEAR of a job that is taken clears the clean bit of
+       every other job whose range overlaps it.
+     - ``reduce_clean_overlap``: both cases, with the refused enable and
+       the exact result after a CLEAR. ``reduce_registers``.
+   * - D4
+     - A configuration or control write arrives in the cycle in which a
+       job's busy or clearing state falls, or a counter is read in the
+       cycle of its event. The specification gave no outcome.
+     - medium
+     - Accesses are decoded in their setup phase and checked against the
+       state of that cycle. An outcome near the fall of ``BUSY`` or
+       ``CLEARING`` is free, and counters are compared while the engine is
+       idle. *Fribourg-LLC reduction engine interface*, section APB4
+       accesses.
+     - ``reduce_registers`` and ``reduce_random_*``, whose model accepts
+       either outcome only inside those windows.
+   * - D5
+     - The architecture did not say when the accumulator reports that a
+       packet without output has left. Reported at the last R slot, the job
+       would read idle for two cycles while its last beat was still in X
+       and W.
+     - low
+     - The report is made at W of the last beat or of the drop slot, and a
+       beat waiting in the write queue keeps its job busy.
+     - ``reduce_r2_busy_overlap``; the registers' checker asserts that the
+       in-flight counts never underflow.
