@@ -175,6 +175,10 @@ What is tested where
    * - Walks queued together end in job order, each job ``CLEARING`` until
        its walk ends, walk end bound, ``CLEAR_DONE``
      - ``reduce_walk_order``, ``reduce_registers``, ``reduce_r2_busy_overlap``
+   * - A walk and a walk queued behind it while another job streams at full
+       rate: both end and leave their jobs ``CLEAN``, the stream is not
+       slowed, its results are exact, and the cleared slots start afresh
+     - ``reduce_walk_beside_traffic``
    * - Interrupt bits, ``irq`` level, write one to clear
      - ``reduce_malformed``, ``reduce_registers``, ``reduce_r4_sat_orders``,
        ``reduce_random_*``
@@ -243,6 +247,24 @@ and a walk may not read ``CLEARING`` later than C + 16 cycles after its start,
 which is taken as its CLEAR for the first walk and as the read that showed the
 previous walk ended for the others.
 
+``reduce_walk_beside_traffic`` runs two walks while another job's traffic
+flows at full rate. Job 1 (slots 16 to 55, N = 3, P = 2) and job 2 (slots 56
+to 63, N = 2, P = 1) are cleared, left with parts taken on a few slots and
+disabled. Job 0 (slots 0 to 7, N = 32, P = 1, ``SUM``) then sends 1,024 parts
+back to back with the output always ready, 32 chunks each on one slot version
+in turn, so a contribution arrives every two cycles and a RESULT leaves every
+64 cycles. Once three chunks have been taken, jobs 1 and 2 are given CLEARs
+back to back and polled in turn. Each walk must end within 10 cycles a slot,
+counted from its CLEAR for job 1 and from the read that showed the end of job
+1's walk for job 2. Job 2 must end after job 1, and job 0's stream must still
+be running when job 2's walk is seen to end. Both jobs must then read
+``CLEAN`` and not ``CLEARING``, ``in_tready`` must not have been low during
+the stream, and all 32 RESULTs of job 0 are checked beat by beat. Finally both
+jobs are enabled and run chunks on the slots that held parts, in rank orders
+in which a part left over would be taken as a duplicate or would complete the
+chunk early, and on one untouched slot. Each of these chunks is checked
+exactly.
+
 Performance
 ===========
 
@@ -261,6 +283,10 @@ Performance
        one slot version, P = 1 to 8
      - never low
      - ``reduce_perf_n32``
+   * - ``in_tready`` with ``out_tready`` high, N = 32, P = 1, while two
+       CLEAR walks of other jobs run
+     - never low
+     - ``reduce_walk_beside_traffic``
    * - Last beat of the completing contribution taken to the RESULT header on
        ``out_tvalid``, engine idle, N = 1 and 2, P = 1 to 8
      - at most 10 cycles
@@ -317,7 +343,7 @@ it.
      - ``reduce_perf_n32``, ``reduce_perf_n1``
    * - ``c_walk_waits``
      - A CLEAR walk waits while packets of another job use the slot table
-     - ``reduce_r2_busy_overlap``
+     - ``reduce_walk_beside_traffic``, ``reduce_r2_busy_overlap``
    * - ``c_n1_result``
      - A RESULT from a job with N = 1
      - ``reduce_n1``, ``reduce_perf_n1``
@@ -420,5 +446,16 @@ Known issues
 * The model does not check the order in which queued walks start. It only
   bounds the end of all walks open together, and ``reduce_walk_order``
   checks the order at the ports.
+* The specification gives no bound for a walk while other jobs keep the slot
+  table busy. ``reduce_walk_beside_traffic`` uses 10 cycles a slot, which is
+  the test's own figure. The test sees at the ports that the walks ran while
+  the stream was flowing, but not that a walk actually waited for the slot
+  table, which only ``c_walk_waits`` in a coverage run can show.
+* The model takes a packet with no output packet to leave 10 cycles after
+  the packet ahead of it, so these bounds add up over a stream. After the
+  1,024 parts of ``reduce_walk_beside_traffic`` the model needs about 8,000
+  cycles before it knows the engine to be idle. Until then ``BUSY`` of the
+  streaming job, the counters and the end of any open walk are accepted
+  either way, and the test waits that long before its counter reads.
 * A status event and a write of one in the same cycle are not aimed at by any
   test, so the rule that the bit stays set is not checked.

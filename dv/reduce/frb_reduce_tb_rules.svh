@@ -299,4 +299,208 @@ class frb_reduce_tb_rules extends frb_reduce_tb_directed;
     read_expect(REG_IRQ_STATUS, 32'h4, 32'h4, "IRQ_STATUS.CLEAR_DONE after the walks");
     final_check();
   endtask
+
+  // ------------------------------------------------------------------
+  // CLEAR walks beside another job's traffic at full rate
+  // ------------------------------------------------------------------
+
+  task test_walk_beside_traffic();
+    int job_a = 0;
+    int job_b = 1;
+    int job_c = 2;
+    int chunks = 32;
+    int workers = 32;
+    int b_slots = 40;
+    int c_slots = 8;
+    int b_chunks[6][3] = '{
+        '{0, 0, 0},
+        '{5, 1, 0},
+        '{20, 0, 1},
+        '{39, 0, 2},
+        '{39, 1, 0},
+        '{30, 1, 1}
+    };
+    chunk_t want[32];
+    chunk_t part;
+    chunk_t left;
+    chunk_t b_part[3];
+    chunk_t b_want;
+    bit clamped;
+    bit done_b, done_c;
+    longint given_b, given_c, last_busy_b, last_busy_c, first_done_b, first_done_c;
+    longint headers_at_start, headers_b, headers_c;
+    bit stream_open_c;
+    logic [31:0] status;
+
+    // Leave parts taken on some slots of B and C, so their walks have state to clear
+    $display("[%0d] walk beside traffic: partial chunks left on jobs %0d and %0d", now(), job_b,
+             job_c);
+    make_chunk(1200, 0, LANE_16, left);
+    setup_job(job_b, 16, b_slots, 3, 2, OP_SUM, LANE_16);
+    send_part(job_b, 0, 0, 0, left, 2);
+    send_part(job_b, 20, 0, 1, left, 2);
+    send_part(job_b, 39, 0, 2, left, 2);
+    send_part(job_b, 5, 1, 0, left, 2);
+    send_part(job_b, 5, 1, 1, left, 2);
+    setup_job(job_c, 56, c_slots, 2, 1, OP_MAX_U, LANE_8);
+    send_part(job_c, 7, 0, 0, left, 1);
+    wait_in_idle();
+    expect_no_output(30, "partial chunks of jobs B and C");
+    write_expect(job_reg(job_b, REG_JOB_CTRL), 32'h0, 0, "disable of job B");
+    write_expect(job_reg(job_c, REG_JOB_CTRL), 32'h0, 0, "disable of job C");
+    wait_not_busy(job_b);
+    wait_not_busy(job_c);
+
+    // Queue job A's whole stream, every chunk on one slot version in turn
+    setup_job(job_a, 0, 8, workers, 1, OP_SUM, LANE_32);
+    out_mon.mode = 0;
+    in_drv.gap_percent = 0;
+    next_out = out_mon.received.size();
+    headers_at_start = in_headers;
+    for (int c = 0; c < chunks; c++) begin
+      for (int i = 0; i < workers; i++) begin
+        int rank = (i + c) % workers;
+        make_chunk(2000 + c * workers + rank, 0, LANE_32, part);
+        if (i == 0) want[c] = part;
+        else fold(OP_SUM, LANE_32, 1, part, want[c], clamped);
+        send_part(job_a, c % 8, (c / 8) % 2, rank, part, 1);
+      end
+    end
+    perf_low = 0;
+    perf_beats = 0;
+    perf_window = 1;
+    $display("[%0d] walk beside traffic: job %0d streams %0d parts, N %0d, P 1", now(), job_a,
+             chunks * workers, workers);
+
+    // Give both CLEARs once a few chunks of A have completed
+    while (in_headers < headers_at_start + 3 * workers) @(posedge vif.clk);
+    apb.back_to_back = 1;
+    write_expect(job_reg(job_b, REG_JOB_CTRL), 32'h2, 0, "CLEAR of job B beside A's traffic");
+    given_b = now();
+    write_expect(job_reg(job_c, REG_JOB_CTRL), 32'h2, 0, "CLEAR of job C behind B");
+    given_c = now();
+    $display("[%0d] walk beside traffic: CLEAR of B at %0d, of C at %0d, %0d parts of A taken",
+             now(), given_b, given_c, in_headers - headers_at_start);
+
+    // Poll both jobs in turn until both walks have ended
+    done_b = 0;
+    done_c = 0;
+    last_busy_b = -1;
+    last_busy_c = -1;
+    while (!(done_b && done_c) && now() - given_b < 10 * (b_slots + c_slots) + 200) begin
+      if (!done_b) begin
+        job_status(job_b, status);
+        if (status[2]) last_busy_b = now() - 1;
+        else begin
+          done_b = 1;
+          first_done_b = now() - 1;
+          headers_b = in_headers - headers_at_start;
+        end
+      end
+      if (!done_c) begin
+        job_status(job_c, status);
+        if (status[2]) last_busy_c = now() - 1;
+        else begin
+          done_c = 1;
+          first_done_c = now() - 1;
+          headers_c = in_headers - headers_at_start;
+          stream_open_c = !in_drv.idle();
+        end
+      end
+    end
+    apb.back_to_back = 0;
+    expect_true(done_b, $sformatf(
+                "walk of job B (%0d slots) still CLEARING %0d cycles after its CLEAR",
+                b_slots,
+                now() - given_b
+                ));
+    expect_true(done_c, $sformatf(
+                "walk of job C (%0d slots) still CLEARING %0d cycles after its CLEAR",
+                c_slots,
+                now() - given_c
+                ));
+
+    // Check each walk against ten cycles a slot, C counted from the read that showed B ended
+    if (done_b && done_c) begin
+      $display(
+          "[%0d] walk of B: CLEAR at %0d, CLEARING last seen %0d, ended by %0d, %0d parts of A taken by then",
+          now(), given_b, last_busy_b, first_done_b, headers_b);
+      $display(
+          "[%0d] walk of C: CLEAR at %0d, CLEARING last seen %0d, ended by %0d, %0d parts of A taken by then",
+          now(), given_c, last_busy_c, first_done_c, headers_c);
+      expect_true(last_busy_b <= given_b + 10 * b_slots, $sformatf(
+                  "walk of job B still running at %0d, %0d cycles after its CLEAR (bound %0d)",
+                  last_busy_b,
+                  last_busy_b - given_b,
+                  10 * b_slots
+                  ));
+      expect_true(last_busy_c <= first_done_b + 10 * c_slots, $sformatf(
+                  "walk of job C still running at %0d, %0d cycles after B's walk ended (bound %0d)",
+                  last_busy_c,
+                  last_busy_c - first_done_b,
+                  10 * c_slots
+                  ));
+      expect_true(
+          last_busy_b < first_done_c, $sformatf(
+          "walk of job C ended by %0d, but job B was CLEARING at %0d", first_done_c, last_busy_b));
+      expect_true(stream_open_c, $sformatf(
+                  "job A's stream ended before the walk of C, so the walks did not run beside it (%0d parts)",
+                  headers_c
+                  ));
+    end
+
+    // Let the stream finish and check that A never waited
+    wait_in_idle();
+    perf_window = 0;
+    $display("[%0d] walk beside traffic: %0d beats of A taken, in_tready low in %0d cycles", now(),
+             perf_beats, perf_low);
+    expect_true(perf_low == 0, $sformatf("in_tready low in %0d cycles of A's stream", perf_low));
+    expect_true(perf_beats == chunks * workers * 2, $sformatf(
+                "%0d beats of A taken in the window, expected %0d", perf_beats, chunks * workers * 2
+                ));
+
+    // Check every RESULT of A
+    for (int c = 0; c < chunks; c++)
+      expect_output(KIND_RESULT, job_a, c % 8, (c / 8) % 2, (c + workers - 1) % workers, want[c], 1,
+                    $sformatf("job A chunk %0d", c));
+
+    // Check both jobs clean, idle and disabled
+    job_status(job_b, status);
+    expect_true(status[2:0] == 3'b010, $sformatf("job B after its walk: status %08h", status));
+    job_status(job_c, status);
+    expect_true(status[2:0] == 3'b010, $sformatf("job C after its walk: status %08h", status));
+    read_expect(REG_IRQ_STATUS, 32'h4, 32'h4, "IRQ_STATUS.CLEAR_DONE after the walks");
+
+    // Run chunks on B's slots, the partial ones included, with rank orders that expose stale state
+    $display("[%0d] walk beside traffic: chunks on jobs B and C after their walks", now());
+    write_expect(job_reg(job_b, REG_JOB_CTRL), 32'h1, 0, "enable of job B after its walk");
+    write_expect(job_reg(job_c, REG_JOB_CTRL), 32'h1, 0, "enable of job C after its walk");
+    foreach (b_chunks[k]) begin
+      int slot = b_chunks[k][0];
+      int version = b_chunks[k][1];
+      int shift = b_chunks[k][2];
+      int last_rank = 0;
+      for (int r = 0; r < 3; r++) make_chunk(1300 + k * 8 + r, 0, LANE_16, b_part[r]);
+      b_want = b_part[0];
+      for (int r = 1; r < 3; r++) fold(OP_SUM, LANE_16, 2, b_part[r], b_want, clamped);
+      for (int i = 0; i < 3; i++) begin
+        last_rank = (i + shift) % 3;
+        send_part(job_b, slot, version, last_rank, b_part[last_rank], 2);
+      end
+      expect_output(KIND_RESULT, job_b, slot, version, last_rank, b_want, 2, $sformatf(
+                    "job B slot %0d version %0d after its walk", slot, version));
+    end
+
+    // Complete C's partial slot with the other rank first
+    make_chunk(1400, 0, LANE_8, b_part[0]);
+    make_chunk(1401, 0, LANE_8, b_part[1]);
+    b_want = b_part[0];
+    fold(OP_MAX_U, LANE_8, 1, b_part[1], b_want, clamped);
+    send_part(job_c, 7, 0, 1, b_part[1], 1);
+    send_part(job_c, 7, 0, 0, b_part[0], 1);
+    expect_output(KIND_RESULT, job_c, 7, 0, 0, b_want, 1, "job C slot 7 after its walk");
+    read_counters(6 + chunks * workers + 3 * $size(b_chunks) + 2, chunks + $size(b_chunks) + 1, 0,
+                  0, "walk beside traffic");
+    final_check();
+  endtask
 endclass
