@@ -556,8 +556,10 @@ named below is in ``dv/reduce`` or ``dv/unit/reduce_accum`` and is run by
        because the bypass from W supplies the operand.
      - ``reduce_perf_n1`` and ``reduce_perf_n32``: ``in_tready`` never low
        at every P with N = 1 and with back-to-back parts on one slot
-       version. ``reduce_accum_rate``: the exact slot count of a stream.
-       The accumulator model with the design's rule.
+       version. ``reduce_accum_rate`` measures the slot count of streams
+       at every P and fails at P = 1, where every beat lies in one bank
+       (README, Known issues). The accumulator model checks that R never
+       holds a slot with the queue empty.
    * - D2
      - The packet buffer and the slot table must be read and written in one
        cycle, and every ``fakeram7`` macro has one port, so the two RAMs

@@ -11,6 +11,11 @@ This is release 1.0 of the block. It contains every feature below, and
 section Release 1.0 says how it was signed off and which checks were not run
 or did not pass.
 
+The repository also holds the first companion block of the cache, an
+in-network reduction engine that is used on its own (section Reduction
+engine). It shares only the generic FIFO and RAM wrappers with the cache. It
+is built and tested at its own top, and its sign-off is not finished.
+
 ```
  s0_axi ─► ingress 0 ─ tracker 0 ─┐              ┌─ slice 0 ─┐
  s1_axi ─► ingress 1 ─ tracker 1 ─┤              ├─ slice 1 ─┤
@@ -57,16 +62,16 @@ make lint elab mutants formal coverage test
 
 | Target | What it does |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on the full-size block and on the 64-set layout size |
+| `make lint` | Verilator `-Wall` and slang on the full-size block, on the 64-set layout size and on the reduction engine |
 | `make test` | Every self-checking test in `dv/*/tests.txt` and `dv/unit/*/tests.txt`, in the simulator and then in Verilator, with assertions on and a random start state; tests in `dv/known_failures.txt` are reported as expected failures |
-| `make elab` | Synthesis reads the whole design and fails on a latch, a combinational loop, or an undriven or multiply driven net |
+| `make elab` | Synthesis reads the whole design, and the reduction engine, and fails on a latch, a combinational loop, or an undriven or multiply driven net |
 | `make formal` | SymbiYosys proofs of `formal/*.sby` at small sizes. Seven are full proofs (FIFO order, write-back buffer order and ownership, maintenance completion order and start bound, walker drain, one coalescing-buffer entry a line, one MSHR a line, the op pool's issue wait bound) and four are bounded checks, each with its depth (no array read of a line that a dirty buffer entry holds, the order tracker's per-ID read order, MSHR replay order, op pool order). Any failed, timed-out or undecided proof fails |
-| `make mutants` | Runs the deliberate test bugs of `dv/mutants/mutants.tsv`, each on a copy of `rtl/`, against its test |
-| `make coverage` | Runs every test of `make test` in Verilator with line, branch and user coverage and every flop started at zero, then reports the covered points of each file in `rtl/` and the hits of every cover point of the checkers in `rtl/chk/` (in `build/coverage/`). It fails below 90% line or branch coverage, and when a cover point of *Fribourg-LLC test plan*, section Cover points, is missed or missing. Exclusions and their reasons are in `dv/coverage_waivers.txt` |
-| `make synth` | Full-size synthesis to ASAP7 with the SRAM macros: flops per slice and per block, worst paths (in `build/synth/`) |
+| `make mutants` | Runs the deliberate test bugs of `dv/mutants/mutants.tsv`, each on a copy of `rtl/`, against its test. Each block may have two surviving rows waived, with the reasons in `dv/mutants/waivers.txt` |
+| `make coverage` | Runs every test of `make test` in Verilator with line, branch and user coverage and every flop started at zero, then reports, for each block, the covered points of each file in `rtl/` and `rtl/reduce/` and the hits of every cover point of the checkers in `rtl/chk/` and `rtl/reduce/chk/` (in `build/coverage/`). It fails when a block is below 90% line or branch coverage, and when a cover point of *Fribourg-LLC test plan* or *Fribourg-LLC reduction engine test plan*, section Cover points, is missed or missing. Exclusions and their reasons are in `dv/coverage_waivers.txt` |
+| `make synth` | Full-size synthesis to ASAP7 with the SRAM macros: flops per slice and per block, worst paths (in `build/synth/`), then the reduction engine's synthesis (`make synth-reduce`, in `build/synth/reduce/`) |
 | `make gls` | Runs the tests of `dv/top/tests_gls.txt` on the netlist of `make synth`, from unknown start values, with the macro models and the PDK's cell models and no delays, and checks that the control outputs are known from reset on (in `build/gls/`). It synthesizes first when the netlist is missing or older than its inputs |
 | `make pnr` | Layout of one slice at 64 KiB: synthesis, place and route at both corners, the sign-off check and the equivalence check of the routed netlist (in `build/pnr/`; not part of CI) |
-| `make model` | Model-checks the two Murphi models in `model/` (needs the Debian package `rumur`; not part of CI) |
+| `make model` | Model-checks the four Murphi models in `model/`, two of the cache and two of the reduction engine (needs the Debian package `rumur`; not part of CI) |
 
 The tools behind each step and their versions are described in
 `tools/README.rst`.
@@ -163,6 +168,64 @@ the SDC file. You can run the steps alone with `make pnr-synth`,
 | Equivalence of the routed netlist with the RTL at 64 sets | proved | proved | `make pnr` |
 | Run time of the flow, 4 cores of a shared 8-core machine | none set | 1,206 s | `make pnr` |
 
+## Reduction engine
+
+The reduction engine adds up the parts of a vector that the workers of a job
+send chunk by chunk. It combines the parts of each chunk element by element
+as they arrive, sends the reduced chunk back in one RESULT packet once every
+worker's part has been taken, and answers a worker that asks again with a
+RESEND of the same data. Its top is `frb_reduce`, on one 400 MHz clock.
+
+```
+ in ──► ingress ──► slot table ──► accumulator ──► egress ──► out
+        (skid,      (seen masks,   (four banks,    (header,
+        check,      counts,        write queue,    4-beat FIFO)
+        32-beat     CLEAR walker)  lane ALU)
+        buffer)
+ apb ─► registers (jobs, CLEAR, busy, counters) ──► irq
+```
+
+| Feature | Detail |
+|---|---|
+| Ports | AXI4-Stream input of 256 bits with TLAST and a TUSER error bit, AXI4-Stream output of 256 bits with TLAST, APB4 registers, level interrupt |
+| Jobs | Eight jobs, each with its own range of the 64 slots, 1 to 32 workers, 1 to 8 payload beats, operation and lane width |
+| Slot protocol | Two versions of every slot, a seen mask and a count a version, every part counted once, a RESEND for a worker whose result was lost, duplicates dropped and counted |
+| Operations | SUM wrapping, SUM with unsigned saturation and a sticky flag, signed and unsigned MAX and MIN, on lanes of 8, 16 or 32 bits |
+| Control | Enable, disable as a pause, CLEAR walk of a job's slots, refusal of writes that would touch the slots of a busy or overlapping job |
+| Errors | Damaged, short, long and out-of-range packets and packets of a disabled job are dropped and counted, and refused register writes answer PSLVERR |
+| Registers | C header `sw/frb_reduce_regs.h` |
+
+The specification is `doc/reduce_interface.rst`, the microarchitecture
+`doc/reduce_architecture.rst`, the protocol models
+`doc/reduce_protocol_models.rst` and the test plan `doc/reduce_test_plan.rst`.
+The review of the engine's plan is a section of `doc/design_review.rst`. The
+RTL is in `rtl/reduce/` (`rtl/frb_reduce.f` lists it with the shared FIFO and
+RAM wrappers), its bound checkers in `rtl/reduce/chk/`, the top-level
+testbench and its C reference model in `dv/reduce/` and `dv/model/`, and the
+unit testbenches of the accumulator and the lane ALU in `dv/unit/`.
+
+### Results of the reduction engine
+
+| Measure | Limit or target | Result | Make target |
+|---|---|---|---|
+| Input rate with the output ready, P from 1 to 8, N = 1 and N = 32 back to back on one slot version | one beat a cycle, `in_tready` never low | `in_tready` low in 0 cycles (`reduce_perf_n1`, `reduce_perf_n32`) | `make test` |
+| Result latency, engine idle, last input beat to RESULT header | at most 10 cycles | 7 cycles (`reduce_latency`) | `make test` |
+| Tests passing, simulator and Verilator | every one | 62 of 64 runs of 32 tests; `reduce_accum_rate` fails in both, as listed in `dv/known_failures.txt` | `make test` |
+| Flops outside macros | under 5,000 | 3,929 | `make synth` |
+| Worst setup slack at 400 MHz, slow corner, synthesis layout estimate | not negative | +29.4 ps | `make synth` |
+| Line and branch coverage of `rtl/reduce/` | at least 90% | 100% of 166 lines, 99.4% of 164 branches (the one branch missed is the write queue's overflow arm, which the hold rule leaves unreachable) | `make coverage` |
+| Cover points of the engine's test plan | every one hit | 32 of 32 hit | `make coverage` |
+| Deliberate test bugs of the engine | every one killed, at most two waived | 28 of 30 killed, 2 survived and waived as equivalent (rows 50 and 59, reasons in `dv/mutants/waivers.txt`) | `make mutants` |
+| Slot protocol model | no error, at most five minutes | 26,827 states, no error, 1 s | `make model` |
+| Accumulator pipeline model | no error, at most five minutes | 5,449,024 states, no error, 110 s | `make model` |
+
+The figures of `make test`, `make coverage` and `make mutants` come from the
+continuous-integration run of this version, and those of `make synth` and
+`make model` from runs of the same RTL and models. These checks of the engine
+were not run: formal proofs, layout, the equivalence check of a netlist and
+gate-level simulation. The engine is not
+yet part of a release.
+
 ## Known issues
 
 - `top_fill_bandwidth` fails: fills reach 12.3 GB/s against the required 16 GB/s, because the 256-bit memory read channel caps fills at 12.8 GB/s at 400 MHz.
@@ -181,3 +244,10 @@ the SDC file. You can run the steps alone with `make pnr-synth`,
 - The protocol models leave out partial writes, STASH, ZERO, lane arithmetic, the engines, maintenance by way and more than one set, and the message model has no full-line write (*Fribourg-LLC protocol models*).
 - The slice checkers read internal signals of the units by name in their binds, so renaming such a signal breaks the build. The maintenance checker does not watch bit 8 of `MAINT_END_HI`, and the order-tracker checker watches one visit a slot at a time.
 - The slice testbench alone did not see a planted fill read of a line allocated by a STASH; only the slice checker's `a_no_fill_read` did.
+- Reduction engine: `reduce_accum_rate` fails. At P = 1 every beat lies in bank 0, so parts that add on different rows back to back need the single-port bank twice a slot and take two or three cycles each, where the test expects one. The input brings a P = 1 packet every two cycles, so the rate at the ports holds while the output is ready, but a backlog of such parts built while the output was stalled drains only as fast as the input leaves room.
+- Reduction engine: formal proofs, layout, the equivalence check of a netlist and gate-level simulation have not been run. Timing is known only from the synthesis layout estimate (+29.4 ps). Before wide nets are buffered, synthesis reports -116.5 ps on a path in the registers.
+- Reduction engine: two deliberate test bugs are waived as equivalent (rows 50 and 59, reasons in `dv/mutants/waivers.txt`). Row 59 rests on the write queue holding beats of one bank only, which the accumulator protocol model checks up to P = 8 but no proof covers.
+- Reduction engine: the slot checker's count and one-RESULT-a-chunk assertions cover only rows whose last CLEAR was for the job that uses them, and the accumulator checker's newest-value assertion covers only rows written since reset.
+- Reduction engine: the reference model takes a part with no output packet to leave 10 cycles after the packet ahead of it, a figure the specification does not give, and these delays add up over a stream, so after a long stream the model accepts either value of `BUSY`, the counters and the end of a walk for several thousand cycles. It accepts either answer of a register write while `BUSY` or `CLEARING` may be falling, and `reduce_walk_beside_traffic` bounds a walk under traffic at 10 cycles a slot, its own figure. `reduce_walk_order` relies on a walk of 40 slots still running after three more CLEAR writes, while the specification gives no lower bound for a walk. No test makes a status event and a write of one to its bit meet in one cycle.
+- Reduction engine: the rule that an enable clears `CLEAN` of the overlapping jobs cannot be seen at the ports, because a job can be enabled only while it is clean, and the CLEAR that made it clean has already cleared the overlapping jobs.
+- Reduction engine: the slot protocol model leaves out the CLEAR walk, enable and disable, malformed packets, N = 1 and other slots, and the accumulator model leaves out the packet buffer, the lane arithmetic and slots other than one (*Fribourg-LLC reduction engine protocol models*).
