@@ -10,6 +10,9 @@ module frb_reduce_accum_chk
 ) (
     input logic                        clk,
     input logic                        rst_n,
+    input logic                        wq_pop,
+    input logic                        direct_w,
+    input logic       [    BANK_W-1:0] wq_head_bank,
     input logic                        slots_accum_op_valid,
     input logic                        slots_accum_op_ready,
     input act_e                        op_act,
@@ -80,23 +83,24 @@ module frb_reduce_accum_chk
   } ring_t;
 
   // Beats that left W and are not yet in their bank, oldest first
-  pend_t                pend_q          [    PEND_DEPTH];
+  pend_t                pend_q           [    PEND_DEPTH];
+  logic                 operand_newest_q;
   logic  [  PEND_W-1:0] pend_count_q;
-  pend_t                list            [PEND_DEPTH + 1];
+  pend_t                list             [PEND_DEPTH + 1];
   logic  [  PEND_W-1:0] list_count;
   logic  [PEND_DEPTH:0] list_written;
-  pend_t                pend_next       [    PEND_DEPTH];
+  pend_t                pend_next        [    PEND_DEPTH];
   logic  [  PEND_W-1:0] pend_count_next;
   logic  [   BANKS-1:0] write_unmatched;
   logic  [   BANKS-1:0] oldest_found;
-  logic  [  PEND_W-1:0] oldest_index    [         BANKS];
+  logic  [  PEND_W-1:0] oldest_index     [         BANKS];
   logic  [    JOBS-1:0] pend_jobs;
 
   // Newest value of every row touched since reset
-  logic  [  DATA_W-1:0] shadow          [logic            [KEY_W-1:0]];
+  logic  [  DATA_W-1:0] shadow           [logic            [KEY_W-1:0]];
 
   // Ops in the order that R starts them
-  ring_t                ring_q          [          RING];
+  ring_t                ring_q           [          RING];
   logic  [  RING_W-1:0] ring_tail_q;
   logic  [  RING_W-1:0] release_ptr_q;
   logic  [  RING_W-1:0] done_ptr_q;
@@ -190,16 +194,18 @@ module frb_reduce_accum_chk
     end
   end
 
-  // Check each operand against the newest value of its row, then record
+  // Compare each operand with the newest value of its row, then record
   // the value that X produces. The array is dynamic, so it takes blocking
-  // assignments, and the check runs before the update in the same block.
+  // assignments, and the compare runs before the update in the same block.
+  // The result is held for a cycle and asserted below.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       shadow.delete();
+      operand_newest_q <= 1'b1;
     end else begin
-      if (valid_x_q && x_uses_operand && (shadow.exists({x_bank, x_row}) != 0)) begin
-        a_operand_newest : assert (operand_x == shadow[{x_bank, x_row}]);
-      end
+      operand_newest_q <= !(valid_x_q && x_uses_operand && (shadow.exists(
+          {x_bank, x_row}
+      ) != 0) && (operand_x != shadow[{x_bank, x_row}]));
       if (valid_x_q && x_writes) begin
         /* verilator lint_off BLKSEQ */
         shadow[{x_bank, x_row}] = result_x;
@@ -207,6 +213,9 @@ module frb_reduce_accum_chk
       end
     end
   end
+
+  a_operand_newest :
+  assert property (@(posedge clk) disable iff (!rst_n) operand_newest_q);
 
   // Record each op at its first slot, and follow its release and its end
   always_ff @(posedge clk or negedge rst_n) begin
@@ -277,6 +286,11 @@ module frb_reduce_accum_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     rst_n && issue_r && bank_read_r |-> bank_ce[r_bank] && !bank_we[r_bank]);
 
+  // The queue head and a direct W write never meet in one bank
+  a_one_write_per_bank :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rst_n && wq_pop && direct_w |-> wq_head_bank != w_bank);
+
   // Credits
   a_credit_bounded :
   assert property (@(posedge clk) disable iff (!rst_n) rst_n |-> 32'(credit_q) <= OUT_FIFO_DEPTH);
@@ -321,6 +335,29 @@ module frb_reduce_accum_chk
     rst_n && accum_egress_valid && !egress_header |-> (done_ptr_q != ring_tail_q) &&
         done_op.sends && (out_beat_q != '0) &&
         (egress_last == (out_beat_q == done_op.beats)));
+
+  // The first slot of the head op, with a credit when it sends, is held at
+  // most two cycles, while W and X drain the beats that fill the queue
+  localparam int ISSUE_WAIT = 2;
+  localparam int WAIT_W = $clog2(ISSUE_WAIT + 2);
+
+  logic              first_ready;
+  logic [WAIT_W-1:0] issue_wait_q;
+
+  assign first_ready = slots_accum_op_valid && first_slot && (!op_sends || (credit_q != '0));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      issue_wait_q <= '0;
+    end else if (first_ready && !issue_r) begin
+      issue_wait_q <= issue_wait_q + 1'b1;
+    end else begin
+      issue_wait_q <= '0;
+    end
+  end
+
+  a_first_slot_wait :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n |-> 32'(issue_wait_q) <= ISSUE_WAIT);
 
   // cover points
 
@@ -371,6 +408,9 @@ endmodule
 bind frb_reduce_accum frb_reduce_accum_chk u_frb_reduce_accum_chk (
     .clk                        (clk),
     .rst_n                      (rst_n),
+    .wq_pop                     (wq_pop),
+    .direct_w                   (direct_w),
+    .wq_head_bank               (wq_entry_q[0].bank),
     .slots_accum_op_valid       (slots_accum_op_valid),
     .slots_accum_op_ready       (slots_accum_op_ready),
     .op_act                     (slots_accum_op.act),

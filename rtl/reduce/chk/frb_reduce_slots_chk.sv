@@ -194,6 +194,10 @@ module frb_reduce_slots_chk
     write_s1 |-> state_next_s1.version[version_s1].seen[rank_s1] &&
       !state_next_s1.version[!version_s1].seen[rank_s1]);
 
+  a_seen_rank_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    desc_valid_s1_q && state_s1.version[version_s1].seen[rank_s1] |-> !write_s1);
+
   a_result_leaves_zero :
   assert property (@(posedge clk) disable iff (!rst_n)
     desc_valid_s1_q && op_s1.result |-> state_next_s1.version[version_s1].count == '0);
@@ -221,6 +225,27 @@ module frb_reduce_slots_chk
       {slots_regs_result, slots_regs_resend, slots_regs_duplicate}
   ) && (slots_regs_resend == (desc_valid_s1_q && (op_s1.act == ACT_RESEND))) &&
       (slots_regs_duplicate == (desc_valid_s1_q && (op_s1.act == ACT_DROP))));
+
+  // A descriptor waits at most one cycle while the op FIFO drains
+  localparam int TAKE_WAIT = 1;
+  localparam int WAIT_W = $clog2(TAKE_WAIT + 2);
+
+  logic [WAIT_W-1:0] take_wait_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      take_wait_q <= '0;
+    end else if (slots_accum_op_valid && !slots_accum_op_ready) begin
+      take_wait_q <= '0;
+    end else if (ingress_slots_desc_valid && !ingress_slots_desc_ready) begin
+      take_wait_q <= take_wait_q + 1'b1;
+    end else begin
+      take_wait_q <= '0;
+    end
+  end
+
+  a_desc_take_wait :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n |-> 32'(take_wait_q) <= TAKE_WAIT);
 
   // Cover points
   c_slot_bypass :
