@@ -65,7 +65,7 @@ make lint elab mutants formal coverage test
 | `make lint` | Verilator `-Wall` and slang on the full-size block, on the 64-set layout size and on the reduction engine |
 | `make test` | Every self-checking test in `dv/*/tests.txt` and `dv/unit/*/tests.txt`, in the simulator and then in Verilator, with assertions on and a random start state; tests in `dv/known_failures.txt` are reported as expected failures |
 | `make elab` | Synthesis reads the whole design, and the reduction engine, and fails on a latch, a combinational loop, or an undriven or multiply driven net |
-| `make formal` | SymbiYosys proofs of `formal/*.sby` at small sizes. Seven are full proofs (FIFO order, write-back buffer order and ownership, maintenance completion order and start bound, walker drain, one coalescing-buffer entry a line, one MSHR a line, the op pool's issue wait bound) and four are bounded checks, each with its depth (no array read of a line that a dirty buffer entry holds, the order tracker's per-ID read order, MSHR replay order, op pool order). Any failed, timed-out or undecided proof fails |
+| `make formal` | SymbiYosys proofs of `formal/*.sby` at small sizes. Seven are full proofs (FIFO order, write-back buffer order and ownership, maintenance completion order and start bound, walker drain, one coalescing-buffer entry a line, one MSHR a line, the op pool's issue wait bound) and four are bounded checks, each with its depth (no array read of a line that a dirty buffer entry holds, the order tracker's per-ID read order, MSHR replay order, op pool order). Three more are full proofs of the reduction engine (the accumulator's write queue and bypasses, the slot table's decision and bypass, and the wait bounds of the accumulator's head op and the slot table's input). Any failed, timed-out or undecided proof fails |
 | `make mutants` | Runs the deliberate test bugs of `dv/mutants/mutants.tsv`, each on a copy of `rtl/`, against its test. Each block may have two surviving rows waived, with the reasons in `dv/mutants/waivers.txt` |
 | `make coverage` | Runs every test of `make test` in Verilator with line, branch and user coverage and every flop started at zero, then reports, for each block, the covered points of each file in `rtl/` and `rtl/reduce/` and the hits of every cover point of the checkers in `rtl/chk/` and `rtl/reduce/chk/` (in `build/coverage/`). It fails when a block is below 90% line or branch coverage, and when a cover point of *Fribourg-LLC test plan* or *Fribourg-LLC reduction engine test plan*, section Cover points, is missed or missing. Exclusions and their reasons are in `dv/coverage_waivers.txt` |
 | `make synth` | Full-size synthesis to ASAP7 with the SRAM macros: flops per slice and per block, worst paths (in `build/synth/`), then the reduction engine's synthesis (`make synth-reduce`, in `build/synth/reduce/`) |
@@ -215,15 +215,16 @@ unit testbenches of the accumulator and the lane ALU in `dv/unit/`.
 | Worst setup slack at 400 MHz, slow corner, synthesis layout estimate | not negative | +29.4 ps | `make synth` |
 | Line and branch coverage of `rtl/reduce/` | at least 90% | 100% of 166 lines, 99.4% of 164 branches (the one branch missed is the write queue's overflow arm, which the hold rule leaves unreachable) | `make coverage` |
 | Cover points of the engine's test plan | every one hit | 32 of 32 hit | `make coverage` |
+| Formal proofs of the engine at small sizes | every one proved, none bounded or undecided | 3 of 3 proved: `reduce_wq`, `reduce_slots` (k-induction, depth 4), `reduce_progress` (a head op waits at most 2 cycles, a descriptor at most 1) | `make formal` |
 | Deliberate test bugs of the engine | every one killed, at most two waived | 28 of 30 killed, 2 survived and waived as equivalent (rows 50 and 59, reasons in `dv/mutants/waivers.txt`) | `make mutants` |
 | Slot protocol model | no error, at most five minutes | 26,827 states, no error, 1 s | `make model` |
 | Accumulator pipeline model | no error, at most five minutes | 5,449,024 states, no error, 110 s | `make model` |
 
-The figures of `make test`, `make coverage` and `make mutants` come from the
-continuous-integration run of this version, and those of `make synth` and
-`make model` from runs of the same RTL and models. These checks of the engine
-were not run: formal proofs, layout, the equivalence check of a netlist and
-gate-level simulation. The engine is not
+The figures of `make test`, `make coverage`, `make mutants` and `make formal`
+come from the continuous-integration run of this version, and those of
+`make synth` and `make model` from runs of the same RTL and models. These
+checks of the engine were not run: layout, the equivalence check of a netlist
+and gate-level simulation. The engine is not
 yet part of a release.
 
 ## Known issues
@@ -245,8 +246,9 @@ yet part of a release.
 - The slice checkers read internal signals of the units by name in their binds, so renaming such a signal breaks the build. The maintenance checker does not watch bit 8 of `MAINT_END_HI`, and the order-tracker checker watches one visit a slot at a time.
 - The slice testbench alone did not see a planted fill read of a line allocated by a STASH; only the slice checker's `a_no_fill_read` did.
 - Reduction engine: `reduce_accum_rate` fails. At P = 1 every beat lies in bank 0, so parts that add on different rows back to back need the single-port bank twice a slot and take two or three cycles each, where the test expects one. The input brings a P = 1 packet every two cycles, so the rate at the ports holds while the output is ready, but a backlog of such parts built while the output was stalled drains only as fast as the input leaves room.
-- Reduction engine: formal proofs, layout, the equivalence check of a netlist and gate-level simulation have not been run. Timing is known only from the synthesis layout estimate (+29.4 ps). Before wide nets are buffered, synthesis reports -116.5 ps on a path in the registers.
-- Reduction engine: two deliberate test bugs are waived as equivalent (rows 50 and 59, reasons in `dv/mutants/waivers.txt`). Row 59 rests on the write queue holding beats of one bank only, which the accumulator protocol model checks up to P = 8 but no proof covers.
+- Reduction engine: layout, the equivalence check of a netlist and gate-level simulation have not been run. Timing is known only from the synthesis layout estimate (+29.4 ps). Before wide nets are buffered, synthesis reports -116.5 ps on a path in the registers.
+- Reduction engine: two deliberate test bugs are waived as equivalent (rows 50 and 59, reasons in `dv/mutants/waivers.txt`). Row 59 rests on the write queue holding beats of one bank only, which the accumulator protocol model checks up to P = 8 and `reduce_wq` proves only for ops on two slots.
+- Reduction engine: the formal proofs run at reduced sizes. `reduce_wq` and `reduce_progress` take ops on slots 0 and 1 only, compare two data bits of one watched row and leave the lane ALU's output free. `reduce_slots` uses two jobs with fixed, disjoint configurations and assumes that no descriptor reads the row that the walker clears, which is weaker than the register rule it stands for.
 - Reduction engine: the slot checker's count and one-RESULT-a-chunk assertions cover only rows whose last CLEAR was for the job that uses them, and the accumulator checker's newest-value assertion covers only rows written since reset.
 - Reduction engine: the reference model takes a part with no output packet to leave 10 cycles after the packet ahead of it, a figure the specification does not give, and these delays add up over a stream, so after a long stream the model accepts either value of `BUSY`, the counters and the end of a walk for several thousand cycles. It accepts either answer of a register write while `BUSY` or `CLEARING` may be falling, and `reduce_walk_beside_traffic` bounds a walk under traffic at 10 cycles a slot, its own figure. `reduce_walk_order` relies on a walk of 40 slots still running after three more CLEAR writes, while the specification gives no lower bound for a walk. No test makes a status event and a write of one to its bit meet in one cycle.
 - Reduction engine: the rule that an enable clears `CLEAN` of the overlapping jobs cannot be seen at the ports, because a job can be enabled only while it is clean, and the CLEAR that made it clean has already cleared the overlapping jobs.
