@@ -109,22 +109,15 @@ module frb_fv_reduce_progress
   always_comb if (init_q) assume (rst_n);
 
   // Hold an op that was not taken, as the op FIFO does
-  logic     op_wait_q;
-  slot_op_t op_held_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      op_wait_q <= 1'b0;
-    end else begin
-      op_wait_q <= op_valid && !op_ready;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    op_held_q <= op;
-  end
-
-  always_comb if (op_wait_q) assume (op_valid && (op == op_held_q));
+  frb_fv_held_stream #(
+      .T(slot_op_t)
+  ) u_op_held (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .valid(op_valid),
+      .ready(op_ready),
+      .data (op)
+  );
 
   // Every op carries its job's P, from 1 to 8
   always_comb assume (op_beats != '0);
@@ -144,22 +137,15 @@ module frb_fv_reduce_progress
   always_comb assume (!egress_accum_credit || (outstanding_q != '0));
 
   // Hold a descriptor that was not taken, as the descriptor FIFO does
-  logic  desc_wait_q;
-  desc_t desc_held_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      desc_wait_q <= 1'b0;
-    end else begin
-      desc_wait_q <= desc_valid && !desc_ready;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    desc_held_q <= desc;
-  end
-
-  always_comb if (desc_wait_q) assume (desc_valid && (desc == desc_held_q));
+  frb_fv_held_stream #(
+      .T(desc_t)
+  ) u_desc_held (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .valid(desc_valid),
+      .ready(desc_ready),
+      .data (desc)
+  );
 
   // Count the cycles that the first slot of a head op with credit is held
   logic              first_ready;

@@ -76,44 +76,28 @@ module frb_fv_reduce_slots
   end
 
   // Descriptors passed the ingress checks and wait until taken
-  logic  desc_wait_q;
-  desc_t desc_held_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      desc_wait_q <= 1'b0;
-    end else begin
-      desc_wait_q <= ingress_slots_desc_valid && !ingress_slots_desc_ready;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    desc_held_q <= ingress_slots_desc;
-  end
-
-  always_comb
-    if (desc_wait_q) assume (ingress_slots_desc_valid && (ingress_slots_desc == desc_held_q));
+  frb_fv_held_stream #(
+      .T(desc_t)
+  ) u_desc_held (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .valid(ingress_slots_desc_valid),
+      .ready(ingress_slots_desc_ready),
+      .data (ingress_slots_desc)
+  );
   always_comb assume ((SLOT_W + 1)'(desc_slot) < cfg_q[desc_job_low].count);
   always_comb assume ((RANK_W + 1)'(desc_rank) < cfg_q[desc_job_low].workers);
 
   // Clear requests name a range inside the table and wait until taken
-  logic       clear_wait_q;
-  clear_req_t clear_held_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      clear_wait_q <= 1'b0;
-    end else begin
-      clear_wait_q <= regs_slots_clear_valid && !regs_slots_clear_ready;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    clear_held_q <= regs_slots_clear;
-  end
-
-  always_comb
-    if (clear_wait_q) assume (regs_slots_clear_valid && (regs_slots_clear == clear_held_q));
+  frb_fv_held_stream #(
+      .T(clear_req_t)
+  ) u_clear_held (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .valid(regs_slots_clear_valid),
+      .ready(regs_slots_clear_ready),
+      .data (regs_slots_clear)
+  );
   always_comb
     assume (!regs_slots_clear_valid || ((regs_slots_clear.count != '0) &&
       ((RANGE_W'(regs_slots_clear.base) + RANGE_W'(regs_slots_clear.count)) <= RANGE_W'(SLOTS))));

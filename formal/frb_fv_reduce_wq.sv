@@ -55,22 +55,15 @@ module frb_fv_reduce_wq
   always_comb if (init_q) assume (rst_n);
 
   // Hold an op that was not taken, as the op FIFO does
-  logic     op_wait_q;
-  slot_op_t op_held_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      op_wait_q <= 1'b0;
-    end else begin
-      op_wait_q <= slots_accum_op_valid && !slots_accum_op_ready;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    op_held_q <= slots_accum_op;
-  end
-
-  always_comb if (op_wait_q) assume (slots_accum_op_valid && (slots_accum_op == op_held_q));
+  frb_fv_held_stream #(
+      .T(slot_op_t)
+  ) u_op_held (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .valid(slots_accum_op_valid),
+      .ready(slots_accum_op_ready),
+      .data (slots_accum_op)
+  );
 
   // Every op carries its job's P, from 1 to 8
   always_comb assume (slots_accum_op.beats != '0);

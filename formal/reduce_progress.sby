@@ -14,12 +14,13 @@ timeout 240
 abc pdr
 
 [script]
-read_slang --top frb_fv_reduce_progress frb_reduce_pkg.sv frb_fifo.sv frb_ram_1p.sv frb_ram_1r1w.sv fakeram7_256x256_watch.sv fakeregfile_64x64_watch.sv frb_reduce_alu.sv frb_reduce_accum.sv frb_reduce_slots.sv frb_fv_reduce_progress.sv
+read_slang --top frb_fv_reduce_progress frb_reduce_pkg.sv frb_fv_held_stream.sv frb_fifo.sv frb_ram_1p.sv frb_ram_1r1w.sv fakeram7_256x256_watch.sv fakeregfile_64x64_watch.sv frb_reduce_alu.sv frb_reduce_accum.sv frb_reduce_slots.sv frb_fv_reduce_progress.sv
 prep -top frb_fv_reduce_progress
 cutpoint w:accum.alu_result_x w:accum.alu_saturated_x
 
 [files]
 ../rtl/reduce/frb_reduce_pkg.sv
+frb_fv_held_stream.sv
 ../rtl/frb_fifo.sv
 ../rtl/frb_ram_1p.sv
 ../rtl/frb_ram_1r1w.sv

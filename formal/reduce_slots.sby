@@ -19,11 +19,12 @@ timeout 240
 smtbmc yices
 
 [script]
-read_slang --top frb_fv_reduce_slots frb_reduce_pkg.sv frb_fifo.sv frb_ram_1r1w.sv fakeregfile_64x64_watch.sv frb_reduce_slots.sv frb_fv_reduce_slots.sv
+read_slang --top frb_fv_reduce_slots frb_reduce_pkg.sv frb_fv_held_stream.sv frb_fifo.sv frb_ram_1r1w.sv fakeregfile_64x64_watch.sv frb_reduce_slots.sv frb_fv_reduce_slots.sv
 prep -top frb_fv_reduce_slots
 
 [files]
 ../rtl/reduce/frb_reduce_pkg.sv
+frb_fv_held_stream.sv
 ../rtl/frb_fifo.sv
 ../rtl/frb_ram_1r1w.sv
 fakeregfile_64x64_watch.sv

@@ -18,12 +18,13 @@ timeout 240
 abc pdr
 
 [script]
-read_slang --top frb_fv_reduce_wq frb_reduce_pkg.sv frb_ram_1p.sv fakeram7_256x256_watch.sv frb_reduce_alu.sv frb_reduce_accum.sv frb_fv_reduce_wq.sv
+read_slang --top frb_fv_reduce_wq frb_reduce_pkg.sv frb_fv_held_stream.sv frb_ram_1p.sv fakeram7_256x256_watch.sv frb_reduce_alu.sv frb_reduce_accum.sv frb_fv_reduce_wq.sv
 prep -top frb_fv_reduce_wq
 cutpoint w:dut.alu_result_x w:dut.alu_saturated_x
 
 [files]
 ../rtl/reduce/frb_reduce_pkg.sv
+frb_fv_held_stream.sv
 ../rtl/frb_ram_1p.sv
 fakeram7_256x256_watch.sv
 ../rtl/reduce/frb_reduce_alu.sv
