@@ -152,7 +152,7 @@ module frb_reduce_accum
     slot_r.op = slots_accum_op.op;
     slot_r.lane = slots_accum_op.lane;
     slot_r.beats = slots_accum_op.beats;
-    slot_r.bank = seq_beat_q[BANK_W-1:0];
+    slot_r.bank = bank_of(slots_accum_op.slot_index, seq_beat_q);
     slot_r.row = bank_row(slots_accum_op.slot_index, slots_accum_op.hdr.version, seq_beat_q);
   end
 

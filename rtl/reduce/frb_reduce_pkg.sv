@@ -177,7 +177,15 @@ package frb_reduce_pkg;
     return hdr;
   endfunction
 
-  // Bank row of beat b of a slot version: beat b lies in bank b mod 4
+  // Bank of beat b of slot s: (s + b) mod 4
+  // The slot index turns the bank sequence, so back-to-back parts of one
+  // beat on consecutive slots read and write different banks.
+  function automatic logic [BANK_W-1:0] bank_of(
+      input logic [SLOT_W-1:0] slot_index, input logic [BEAT_W-1:0] beat);
+    return slot_index[BANK_W-1:0] + beat[BANK_W-1:0];
+  endfunction
+
+  // Bank row of beat b of a slot version, unique within the bank of bank_of
   function automatic logic [BANK_ROW_W-1:0] bank_row(
       input logic [SLOT_W-1:0] slot_index, input logic version, input logic [BEAT_W-1:0] beat);
     return {slot_index, version, beat[BEAT_W-1]};
