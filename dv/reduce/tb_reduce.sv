@@ -11,7 +11,11 @@ module tb_reduce;
 
   frb_reduce_tb_if bus (.clk(clk));
 
+`ifdef FRB_GLS
+  frb_reduce_tb_gls dut (
+`else
   frb_reduce dut (
+`endif
       .clk        (clk),
       .rst_n      (bus.rst_n),
       .in_tvalid  (bus.in_tvalid),
@@ -116,6 +120,9 @@ module tb_reduce;
     env.run(name);
     frb_reduce_model_report();
     failures = env.total_errors();
+`ifdef FRB_GLS
+    failures += dut.known_chk.failures();
+`endif
     checks   = env.total_checks();
     $display(
         "[%0d] %s: %0d checks (floor %0d), %0d output packets, %0d input packets, %0d APB transfers",
