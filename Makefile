@@ -18,6 +18,9 @@ NETLIST := $(BUILD)/synth/frb_top.v
 SYNTH_SOURCES := $(RTL_F) $(shell grep -v '^[-+]' $(RTL_F)) syn/frb_top.sdc tools/synth.tcl tools/synth_inputs.tcl
 GLS_LIST := dv/top/tests_gls.txt
 GLS_F := dv/top/files_gls.f
+REDUCE_NETLIST := $(BUILD)/synth/reduce/frb_reduce.v
+REDUCE_SYNTH_SOURCES := $(REDUCE_F) $(shell grep -v '^[-+]' $(REDUCE_F)) syn/frb_reduce.sdc tools/synth_reduce.tcl tools/synth_inputs.tcl
+REDUCE_GLS_LIST := dv/reduce/tests_gls.txt
 
 .DEFAULT_GOAL := all
 
@@ -25,7 +28,7 @@ include tools/flow.mk
 
 RUN_TESTS := dv/run_tests.sh --out $(BUILD)/test --jobs $(JOBS)
 
-.PHONY: all lint lint-lists test test-verilator elab synth synth-cache synth-reduce gls mutants coverage model clean tools-check tool-versions formal
+.PHONY: all lint lint-lists test test-verilator elab synth synth-cache synth-reduce gls gls-reduce mutants coverage model clean tools-check tool-versions formal
 
 all: lint test elab
 
@@ -97,6 +100,13 @@ $(NETLIST): $(SYNTH_SOURCES)
 gls: $(NETLIST)
 	dv/run_gls.sh --out $(BUILD)/gls --jobs $(JOBS) --sim $(GLS_RUN) --netlist $(NETLIST) \
 	  --synth-log $(BUILD)/synth/synth.log $(addprefix --source ,$(SYNTH_SOURCES)) $(GLS_LIST)
+
+$(REDUCE_NETLIST): $(REDUCE_SYNTH_SOURCES)
+	$(MAKE) synth-reduce
+
+gls-reduce: $(REDUCE_NETLIST)
+	dv/run_gls.sh --out $(BUILD)/gls/reduce --jobs $(JOBS) --sim $(GLS_RUN) --netlist $(REDUCE_NETLIST) \
+	  --synth-log $(BUILD)/synth/reduce/synth.log $(addprefix --source ,$(REDUCE_SYNTH_SOURCES)) $(REDUCE_GLS_LIST)
 
 # Fail plainly when a tool is missing
 tools-check:

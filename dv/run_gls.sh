@@ -33,12 +33,12 @@ fail() {
 [[ ${#sources[@]} -gt 0 ]] || fail "no synthesis inputs given (--source)"
 
 # Refuse a netlist that is missing, came from a failed synthesis run, or is older than its inputs
-[[ -f $netlist ]] || fail "no netlist at $netlist, run make synth"
-[[ -f $synth_log ]] || fail "no synthesis log at $synth_log, run make synth"
+[[ -f $netlist ]] || fail "no netlist at $netlist, synthesize it first"
+[[ -f $synth_log ]] || fail "no synthesis log at $synth_log, synthesize the netlist first"
 grep -qx 'synth: pass' "$synth_log" || fail "the last synthesis run did not pass ($synth_log)"
 for source in "${sources[@]}"; do
   [[ -f $source ]] || fail "synthesis input $source not found"
-  [[ $source -nt $netlist ]] && fail "$netlist is stale: $source is newer, run make synth"
+  [[ $source -nt $netlist ]] && fail "$netlist is stale: $source is newer, synthesize it again"
 done
 cells=$(grep -cE '^  [A-Za-z][A-Za-z0-9_]* \S+ *\($' "$netlist")
 [[ $cells -gt 0 ]] || fail "no cells found in $netlist"
@@ -71,13 +71,26 @@ dv/run_tests.sh --out "$out" --jobs "$jobs" --sim "$sim_run" "${lists[@]}"
 rc=$?
 kill "$reporter" 2>/dev/null
 
-# Sum up the known-output checks and the reset walks of this run
-while read -r _ name _; do
+# Sum up the known-output checks of this run, and the cache's reset walks
+while read -r _ name top _ _ args; do
   log=$out/sim/$name/run.log
   known=$(grep -h '^known outputs: [0-9]' "$log" 2>/dev/null | tail -1)
-  walk=$(grep -h 'INIT_DONE read' "$log" 2>/dev/null | head -1)
-  [[ -n $walk ]] || walk=$(grep -h 'tag walk done' "$log" 2>/dev/null | head -1)
-  echo "gls: $name: ${known:-no known-output summary}, ${walk:-no tag walk line}"
+
+  # Fail a judged run that printed no summary, because its check never ran
+  if [[ -n $known ]]; then
+    summary=$known
+  elif [[ " $args " == *" +known_outputs "* ]]; then
+    summary="FAILED, no known-output summary with +known_outputs"
+    rc=1
+  else
+    summary="no known-output summary"
+  fi
+  if [[ $top == tb_top ]]; then
+    walk=$(grep -h 'INIT_DONE read' "$log" 2>/dev/null | head -1)
+    [[ -n $walk ]] || walk=$(grep -h 'tag walk done' "$log" 2>/dev/null | head -1)
+    summary+=", ${walk:-no tag walk line}"
+  fi
+  echo "gls: $name: $summary"
 done <"$out/jobs.txt"
 echo "gls: done in $((SECONDS - start)) s"
 exit $rc
