@@ -417,6 +417,167 @@ The points are declared by the checkers of the engine. The test names in the
 last column are the ones whose traffic is meant to cause each event, and they
 have not been checked against a coverage run.
 
+Gate-level simulation
+=====================
+
+``make gls-reduce`` runs the tests of ``dv/reduce/tests_gls.txt`` on the
+netlist that ``make synth-reduce`` writes (``build/synth/reduce/frb_reduce.v``),
+with the macro models of ``rtl/sim/`` and the PDK's RVT cell models. The cells
+have no delays and no timing checks, so the runs check function and reset,
+not timing. The target synthesizes again first when the netlist is missing or
+older than a file of ``rtl/frb_reduce.f``, the constraints or the synthesis
+scripts, and it refuses a netlist whose synthesis run did not pass. The logs
+are in ``build/gls/reduce/``.
+
+The netlist variant of the testbench is compiled from
+``dv/reduce/files_gls.f``, which defines ``FRB_GLS``. Under it ``tb_reduce``
+instantiates the shell ``frb_reduce_tb_gls`` in place of the engine. The shell
+holds the netlist and the known-output checker ``frb_reduce_tb_known_chk``,
+and it delays every output by 1 ns, a tenth of the clock period. The
+netlist's flops change the outputs within the time step of the clock edge at
+which the agents sample them, and the delay keeps that sampling on the values
+from before the edge, as in an RTL run. The bound checkers of
+``rtl/reduce/chk/`` are left out, because they reach into the RTL's internals.
+The port checker and the reference model stay. Every flop and memory word
+starts at X, with no random start state.
+
+The checker samples the netlist's outputs at every falling clock edge, from
+the first one after reset is asserted to the end of the test. It checks them
+in reset too, because *Fribourg-LLC reduction engine interface*, section
+Reset, holds ``in_tready``, ``out_tvalid``, ``apb_pready`` and ``irq`` low
+there, and section APB4 accesses holds ``apb_prdata`` at zero and
+``apb_pslverr`` low outside an access.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Outputs
+     - Checked
+   * - ``in_tready``, ``out_tvalid``, ``out_tlast``, ``apb_pready``,
+       ``apb_pslverr``, ``apb_prdata``, ``irq``
+     - At every falling edge
+   * - ``out_tdata``
+     - While ``out_tvalid`` is high, because the specification does not say
+       what it holds otherwise
+
+A run with ``+known_outputs`` fails on the first unknown value of each
+signal, naming it and the cycle, and fails when it has checked no cycle in
+reset or fewer than 100 cycles after the last release of reset.
+``make gls-reduce`` also fails a run with ``+known_outputs`` that prints no
+summary of the check. If you leave the option out, the run prints the same summary
+without judging it.
+
+The list holds 21 tests of ``dv/reduce/tests.txt``, each at full length with
+its own seed, so each netlist run gets the same stimulus as its RTL run. Every
+one runs with ``+known_outputs``. ``gls_reduce_reset`` starts from X and
+resets the engine three more times (alone, in mid-packet and with results
+queued behind a stalled output), and ``gls_reduce_random_1`` to ``_3`` take
+every unit through random traffic with losses, malformed packets, pauses,
+CLEAR walks and a reset under traffic.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Netlist test
+     - Cycles
+     - Checks
+     - Run time
+   * - ``gls_reduce_smoke``
+     - 251
+     - 501
+     - 2 s
+   * - ``gls_reduce_reset``
+     - 464
+     - 753
+     - 2 s
+   * - ``gls_reduce_registers``
+     - 689
+     - 1,436
+     - 1 s
+   * - ``gls_reduce_malformed``
+     - 463
+     - 488
+     - 1 s
+   * - ``gls_reduce_r1_stale_resend``
+     - 289
+     - 485
+     - 2 s
+   * - ``gls_reduce_r2_busy_overlap``
+     - 2,239
+     - 2,961
+     - 2 s
+   * - ``gls_reduce_r3_pause_clear``
+     - 374
+     - 645
+     - 1 s
+   * - ``gls_reduce_r4_sat_orders``
+     - 2,426
+     - 3,557
+     - 2 s
+   * - ``gls_reduce_n1``
+     - 4,059
+     - 5,543
+     - 1 s
+   * - ``gls_reduce_n32``
+     - 50,412
+     - 52,906
+     - 3 s
+   * - ``gls_reduce_ops``
+     - 9,974
+     - 12,682
+     - 3 s
+   * - ``gls_reduce_perf_n1``
+     - 3,457
+     - 9,577
+     - 1 s
+   * - ``gls_reduce_perf_n32``
+     - 7,937
+     - 8,529
+     - 2 s
+   * - ``gls_reduce_latency``
+     - 1,268
+     - 1,988
+     - 2 s
+   * - ``gls_reduce_clean_overlap``
+     - 497
+     - 890
+     - 1 s
+   * - ``gls_reduce_unordered_restart``
+     - 429
+     - 691
+     - 1 s
+   * - ``gls_reduce_walk_order``
+     - 270
+     - 706
+     - 2 s
+   * - ``gls_reduce_walk_beside_traffic``
+     - 10,368
+     - 11,240
+     - 2 s
+   * - ``gls_reduce_random_1``
+     - 58,454
+     - 64,869
+     - 6 s
+   * - ``gls_reduce_random_2``
+     - 215,860
+     - 201,325
+     - 15 s
+   * - ``gls_reduce_random_3``
+     - 71,338
+     - 71,114
+     - 7 s
+
+Every test passed in the last ``make gls-reduce`` run, on a netlist of 23,624
+cells (3,929 flops and 12 macros), in 31 s on two jobs after synthesis,
+compile included. No output was unknown at any sampled edge of any run. Each
+run ended in the same cycle, with the same number of checks, packets and APB
+transfers, as an RTL run of the same test and seed in the simulator.
+
+The netlist runs take the macro models as they are, so a macro gives read
+data only in the cycle after a read and unknowns after a cycle without one.
+
 Known issues
 ============
 
