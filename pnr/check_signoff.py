@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Layout sign-off check of the routed slice."""
+"""Layout sign-off check of a routed block."""
 
 import json
 import re

@@ -1,4 +1,4 @@
-# Sign-off figures of the routed slice
+# Sign-off figures of a routed block
 
 source $::env(SCRIPTS_DIR)/load.tcl
 load_design 6_final.odb 6_final.sdc
