@@ -62,3 +62,38 @@ pnr-check:
 
 pnr-eq:
 	tools/eqcheck_slice.sh $(PNR_DIR)/synth $(PNR_EQ_NETLIST) $(PNR_DIR)/eq $(LAYOUT_SETS) $(PNR_EQ_WALL_S)
+
+# Layout of the whole reduction engine, on laypnr in the stock flow
+# Its port delays are on the real clock, so it needs no alignment hook.
+PNR_REDUCE_DIR = $(abspath $(BUILD))/pnr-reduce
+PNR_REDUCE_RESULTS = $(PNR_REDUCE_DIR)/flow/results/asap7/frb_reduce/base
+PNR_REDUCE_REPORTS = $(PNR_REDUCE_DIR)/flow/reports/asap7/frb_reduce/base
+PNR_REDUCE_LOGS = $(PNR_REDUCE_DIR)/flow/logs/asap7/frb_reduce/base
+PNR_REDUCE_EQ_NETLIST ?= $(PNR_REDUCE_RESULTS)/6_final.v
+PNR_REDUCE_FLOW = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath pnr/reduce/config.mk) \
+  WORK_HOME=$(PNR_REDUCE_DIR)/flow OPENROAD_EXE=$(shell command -v laypnr) \
+  SYNTH_NETLIST_FILES=$(PNR_REDUCE_DIR)/synth/frb_reduce.v NUM_CORES=$(PNR_CORES)
+
+.PHONY: pnr-reduce pnr-reduce-synth pnr-reduce-flow pnr-reduce-check pnr-reduce-eq
+
+pnr-reduce:
+	$(MAKE) pnr-reduce-flow
+	$(MAKE) -k pnr-reduce-check pnr-reduce-eq
+
+pnr-reduce-synth:
+	@mkdir -p $(PNR_REDUCE_DIR)/synth
+	gatesyn tools/synth_reduce_pnr.tcl $(PNR_REDUCE_DIR)/synth $(REDUCE_F) pnr/reduce/frb_reduce.sdc 2>&1 | tee $(PNR_REDUCE_DIR)/synth/synth.log
+
+pnr-reduce-flow: pnr-reduce-synth
+	@[ -n "$(FLOW_HOME)" ] || { echo "pnr-reduce: FLOW_HOME is not set"; exit 1; }
+	rm -rf $(PNR_REDUCE_DIR)/flow $(PNR_REDUCE_DIR)/runtime.txt
+	@start=$$(date +%s); \
+	$(PNR_REDUCE_FLOW) 2>&1 | tee $(PNR_REDUCE_DIR)/flow.log || exit 1; \
+	echo "flow_seconds $$(( $$(date +%s) - start ))" > $(PNR_REDUCE_DIR)/runtime.txt
+	$(PNR_REDUCE_FLOW) run RUN_SCRIPT=$(abspath pnr/signoff.tcl) RUN_LOG_NAME_STEM=signoff
+
+pnr-reduce-check:
+	pnr/check_signoff.py $(PNR_REDUCE_REPORTS) $(PNR_REDUCE_LOGS) $(PNR_REDUCE_DIR)/runtime.txt
+
+pnr-reduce-eq:
+	tools/eqcheck_reduce.sh $(PNR_REDUCE_DIR)/synth $(PNR_REDUCE_EQ_NETLIST) $(PNR_REDUCE_DIR)/eq $(PNR_EQ_WALL_S)
