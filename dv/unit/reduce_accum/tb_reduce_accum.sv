@@ -26,6 +26,15 @@ module tb_reduce_accum;
   localparam int RATE_STREAM_OPS = 96;
   localparam int RATE_MIXED_OPS = 256;
   localparam int RATE_CHAIN_OPS = 200;
+  localparam int RATE_WORKERS = 8;
+  localparam int RATE_SAME_BANK_CHUNKS = 8;
+  localparam int RATE_BACKLOG_CHUNKS = 24;
+  localparam int BACKLOG_QUIET = 24;
+
+  // Kinds of rate stream
+  localparam int STREAM_FULL = 0;
+  localparam int STREAM_DRAIN = 1;
+  localparam int STREAM_FIGURE = 2;
 
   // Payload styles
   localparam int STYLE_SMALL = 0;
@@ -165,6 +174,7 @@ module tb_reduce_accum;
     egress_entry egress_fifo[$];
     longint stall_until = 0;
     longint stall_next = 0;
+    bit credits_held = 1'b0;
 
     // Driver state
     int gap_left = -1;
@@ -492,8 +502,8 @@ module tb_reduce_accum;
         stall_until = cycle + $urandom_range(100, 600);
         stall_next  = stall_until + $urandom_range(20, 300);
       end
-      if (egress_fifo.size() > 0 && cycle >= egress_fifo[0].ready_cycle && cycle >= stall_until)
-          begin
+      if (egress_fifo.size() > 0 && cycle >= egress_fifo[0].ready_cycle && cycle >= stall_until &&
+          !credits_held) begin
         credit = 1'b1;
       end
     endfunction
@@ -1050,20 +1060,87 @@ module tb_reduce_accum;
     end
   endtask
 
-  // Streams with ops always offered and credits back at once: slots plus a fixed latency
-  task automatic test_rate();
-    int    first_op[$];
-    int    last_op [$];
-    string names   [$];
-    int    latency;
-    int    bad_streams;
+  // Two slots one bank apart, N workers' parts on them strictly in turn or in random order
+  task automatic same_bank_stream(input bit shuffled);
+    int low_slot;
+    low_slot = 20;
+    for (int i = 0; i < 2; i++) begin
+      m.configure_slot(low_slot + BANKS * i, 3 + i, 1, RATE_WORKERS, op_e'(2 * i), lane_e'(i + 1));
+    end
+    for (int k = 0; k < RATE_SAME_BANK_CHUNKS; k++) begin
+      int rank[2];
+      rank = '{0, 0};
+      while (rank[0] < RATE_WORKERS || rank[1] < RATE_WORKERS) begin
+        int i;
+        if (shuffled) begin
+          i = (rank[0] == RATE_WORKERS) ? 1 : (rank[1] == RATE_WORKERS) ? 0 : $urandom_range(0, 1);
+        end else begin
+          i = (rank[0] > rank[1]) ? 1 : 0;
+        end
+        m.add_op(rank[i] == 0 ? ACT_STORE : ACT_ADD, rank[i] == RATE_WORKERS - 1,
+                 low_slot + BANKS * i, 1'(k), rank[i], 0, STYLE_RANDOM);
+        rank[i]++;
+      end
+    end
+  endtask
 
-    // A lone op gives the latency, then for each P a random stream and an ADD chain
+  // N workers' P=1 parts of consecutive slots, queued behind withheld credits, then let go.
+  // In skewed order worker r sends slot t - r in round t, so parts back to back lie on
+  // consecutive slots. Otherwise every part of a chunk comes before the next chunk.
+  task automatic backlog_stream(input bit skewed, output longint let_go);
+    int first_op;
+    int first_slot;
+    int chunks;
+    first_op = m.all_ops.size();
+    first_slot = 16;
+    chunks = RATE_BACKLOG_CHUNKS;
+    for (int c = 0; c < chunks; c++) begin
+      m.configure_slot(first_slot + c, c % JOBS, 1, RATE_WORKERS, op_e'(c % NUM_OPS),
+                       lane_e'(c % NUM_LANES));
+    end
+
+    // Queue the whole stream with no credit coming back
+    m.credits_held = 1'b1;
+    for (int t = 0; t < (skewed ? chunks + RATE_WORKERS - 1 : chunks * RATE_WORKERS); t++) begin
+      for (int r = 0; r < (skewed ? RATE_WORKERS : 1); r++) begin
+        int chunk;
+        int rank;
+        chunk = skewed ? t - r : t / RATE_WORKERS;
+        rank  = skewed ? r : t % RATE_WORKERS;
+        if (chunk >= 0 && chunk < chunks) begin
+          m.add_op(rank == 0 ? ACT_STORE : ACT_ADD, rank == RATE_WORKERS - 1, first_slot + chunk,
+                   1'b0, rank, 0, STYLE_RANDOM);
+        end
+      end
+    end
+
+    // Let the credits go once the unit has started and then stopped at a RESULT
+    while (!m.all_ops[first_op].accepted || m.cycle - m.last_progress < BACKLOG_QUIET) begin
+      @(posedge clk);
+    end
+    let_go = m.cycle;
+    m.credits_held = 1'b0;
+  endtask
+
+  // Streams with ops always offered, credits back at once unless held for a backlog
+  task automatic test_rate();
+    int     first_op[$];
+    int     last_op [$];
+    string  names   [$];
+    int     kinds   [$];
+    longint let_go  [$];
+    int     latency;
+    int     bad_streams;
+    int     judged;
+
+    // A lone op gives the latency, then for each P a random stream and a second stream
     for (int stream = 0; stream <= 2 * MAX_BEATS + 1; stream++) begin
       int beats;
       beats = (stream + 1) / 2;
       wait_idle();
       first_op.push_back(m.all_ops.size());
+      kinds.push_back(STREAM_FULL);
+      let_go.push_back(-1);
       if (stream == 0) begin
         m.configure_slot(0, 0, 1, 2, OP_SUM, LANE_8);
         m.add_op(ACT_STORE, 1'b0, 0, 1'b0, 0, 0, STYLE_RANDOM);
@@ -1074,6 +1151,11 @@ module tb_reduce_accum;
       end else if (stream % 2 == 1) begin
         m.random_stream(RATE_STREAM_OPS, beats, beats, 1'b0);
         names.push_back($sformatf("P=%0d", beats));
+      end else if (beats == 1) begin
+        // Strictly in turn, each ADD reads the row written two slots earlier, which the bypass
+        // supplies, and the stream runs at one slot a cycle with either bank map
+        same_bank_stream(1'b0);
+        names.push_back("P=1 slots s and s+4 in turn");
       end else begin
         // ADDs without result on one version, then on both versions in turn
         m.configure_slot(beats, beats % JOBS, beats, 8, op_e'(beats % NUM_OPS),
@@ -1097,21 +1179,67 @@ module tb_reduce_accum;
       end
       last_op.push_back(m.all_ops.size() - 1);
     end
+
+    // The same bank in random order conflicts and is only measured (0.9 slots a cycle)
+    wait_idle();
+    first_op.push_back(m.all_ops.size());
+    same_bank_stream(1'b1);
+    last_op.push_back(m.all_ops.size() - 1);
+    kinds.push_back(STREAM_FIGURE);
+    let_go.push_back(-1);
+    names.push_back("P=1 slots s and s+4 in random order");
+
+    // Backlogs of P=1 parts behind a credit stall, chunk by chunk and with workers a slot apart
+    for (int skewed = 0; skewed < 2; skewed++) begin
+      longint released;
+      string  order;
+      if (skewed != 0) begin
+        order = "workers a slot apart";
+      end else begin
+        order = "chunk by chunk";
+      end
+      wait_idle();
+      first_op.push_back(m.all_ops.size());
+      backlog_stream(1'(skewed), released);
+      last_op.push_back(m.all_ops.size() - 1);
+      kinds.push_back(STREAM_DRAIN);
+      let_go.push_back(released);
+      names.push_back($sformatf("P=1 N=%0d backlog, %s", RATE_WORKERS, order));
+    end
     wait_idle();
 
-    // Cycles from the first offer to the last release, against the sum of slots
+    // Each stream's slots against its cycles, and each op's release against the one before
     latency = 0;
     bad_streams = 0;
+    judged = 0;
     foreach (first_op[i]) begin
       longint slots;
       longint took;
+      longint offset;
+      int     first;
       int     slips;
+      string  verdict;
+
+      // A backlog is timed from the release of the credits, over the ops still waiting then
+      first = first_op[i];
+      if (kinds[i] == STREAM_DRAIN) begin
+        while (first < last_op[i] && m.all_ops[first].release_cycle < let_go[i]) begin
+          first++;
+        end
+        m.check(m.all_ops[first].sends, $sformatf(
+                "rate %s: %s heads the backlog but sends nothing", names[i], m.op_text(
+                m.all_ops[first])));
+        m.check(2 * (last_op[i] - first + 1) > last_op[i] - first_op[i] + 1, $sformatf(
+                "rate %s: only %0d of %0d ops waited behind the stall", names[i],
+                last_op[i] - first + 1, last_op[i] - first_op[i] + 1));
+      end
+
       slots = 0;
       slips = 0;
-      for (int k = first_op[i]; k <= last_op[i]; k++) begin
+      for (int k = first; k <= last_op[i]; k++) begin
         longint spacing;
         slots += m.all_ops[k].slots;
-        if (k == first_op[i]) begin
+        if (k == first) begin
           continue;
         end
         spacing = m.all_ops[k].release_cycle - m.all_ops[k-1].release_cycle;
@@ -1124,21 +1252,41 @@ module tb_reduce_accum;
           end
         end
       end
-      took = m.all_ops[last_op[i]].release_cycle - m.all_ops[first_op[i]].offer_cycle;
-      if (i == 0) begin
-        latency = int'(took - slots);
+
+      if (kinds[i] == STREAM_DRAIN) begin
+        took   = m.all_ops[last_op[i]].release_cycle - let_go[i];
+        offset = m.all_ops[first].release_cycle - let_go[i] - m.all_ops[first].slots;
+      end else begin
+        took = m.all_ops[last_op[i]].release_cycle - m.all_ops[first].offer_cycle;
+        if (i == 0) begin
+          latency = int'(took - slots);
+        end
+        offset = latency;
       end
-      $display("tb_reduce_accum: rate %s: %0d ops, %0d slots, %0d cycles, latency %0d, %0d slips",
-               names[i], last_op[i] - first_op[i] + 1, slots, took, took - slots, slips);
-      m.checks++;
-      if (took - slots != latency) begin
-        bad_streams++;
+
+      // Full-rate streams fail on any cycle past their slots, and the figure is printed only
+      verdict = "";
+      if (kinds[i] != STREAM_FIGURE && i > 0) begin
+        judged++;
+        m.checks++;
+        if ((kinds[i] == STREAM_FULL && took - slots != latency) ||
+            (kinds[i] == STREAM_DRAIN && slips != 0)) begin
+          bad_streams++;
+          verdict = ", below one slot a cycle";
+        end
+      end else if (kinds[i] == STREAM_FIGURE) begin
+        verdict = ", measured only";
       end
+      $display(
+          "tb_reduce_accum: rate %s: %0d ops, %0d slots, %0d cycles, rate %.3f slots a cycle, %s %0d, %0d slips%s",
+          names[i], last_op[i] - first + 1, slots, took - offset,
+          real'(slots) / real'(took - offset), kinds[i] == STREAM_DRAIN ? "restart" : "latency",
+          offset, slips, verdict);
     end
-    $display("tb_reduce_accum: rate latency %0d cycles, %0d of %0d streams off it", latency,
-             bad_streams, first_op.size() - 1);
+    $display("tb_reduce_accum: rate latency %0d cycles, %0d of %0d judged streams below one slot a cycle",
+             latency, bad_streams, judged);
     m.check(bad_streams == 0, $sformatf(
-            "rate: %0d streams take longer than their slots", bad_streams));
+            "rate: %0d streams below one slot a cycle", bad_streams));
   endtask
 
   function automatic int check_floor();
