@@ -248,6 +248,7 @@ class frb_reduce_tb_tests extends frb_reduce_tb_rules;
       "reduce_unordered_restart": test_unordered_restart();
       "reduce_walk_order": test_walk_order();
       "reduce_walk_beside_traffic": test_walk_beside_traffic();
+      "reduce_backlog_drain": test_backlog_drain();
       "reduce_random": test_random();
       default: expect_true(0, $sformatf("no test named %s", name));
     endcase

@@ -503,4 +503,163 @@ class frb_reduce_tb_rules extends frb_reduce_tb_directed;
                   0, "walk beside traffic");
     final_check();
   endtask
+
+  // ------------------------------------------------------------------
+  // A backlog of P=1 parts on consecutive slots drained after an output stall
+  // ------------------------------------------------------------------
+
+  // Bounds, counted from the first cycle T with out_tready high, for N = 8.
+  // in_tready is low for at most 10 cycles. The four beats in the egress leave in T to T+3 (4),
+  // the RESULT waiting at the accumulator's head takes its header and payload slots (2), its
+  // buffer row is freed in the cycle after its last slot (1), the ingress writes the waiting
+  // payload beat and raises its registered in_tready (2), and the first credit takes a cycle to
+  // reach the accumulator (1). After that the accumulator frees N rows in N + 1 slots and the
+  // input fills one row in two cycles, so in_tready must stay high.
+  // The backlog is gone 95 cycles after T. At most 32 parts wait in the packet buffer and one
+  // in the skid buffer, and at one slot a cycle they shrink by 8/9 - 1/2 = 7/18 parts a cycle,
+  // which takes 85 cycles after the restart. A part that completes a chunk later meets an
+  // engine with no backlog, so its RESULT header must follow its last beat within the 10-cycle
+  // result latency.
+  task test_backlog_drain();
+    localparam int LOW_BOUND = 10;
+    localparam int DRAIN_BOUND = 95;
+    localparam int LATENCY_LIMIT = 10;
+    localparam int STALL_RUN = 16;
+    int job = 3;
+    int workers = 8;
+    int slots = 32;
+    int chunks = 64;
+    int parts = chunks * workers;
+    chunk_t want[64];
+    int completing[64];
+    longint last_beat_at[$];
+    chunk_t part;
+    bit clamped;
+    int low_run;
+    int first_out;
+    longint start;
+    longint released;
+    longint first_high;
+    longint drained_at;
+    longint headers_at_start;
+    int results_held;
+    int low_total;
+    int low_late;
+    int late_beats;
+    int late_cycles;
+    int judged;
+    int worst;
+    int over;
+
+    setup_job(job, 16, slots, workers, 1, OP_SUM, LANE_16);
+    out_mon.mode = 0;
+    in_drv.gap_percent = 0;
+    next_out = out_mon.received.size();
+    first_out = next_out;
+    headers_at_start = in_headers;
+
+    // Worker r sends its part of chunk t - r in round t, chunk c on slot c mod 32
+    out_mon.stall = 1;
+    for (int t = 0, p = 0; t < chunks + workers - 1; t++) begin
+      for (int r = 0; r < workers; r++) begin
+        int c = t - r;
+        if (c < 0 || c >= chunks) continue;
+        make_chunk(3000 + c * workers + r, 0, LANE_16, part);
+        if (r == 0) want[c] = part;
+        else fold(OP_SUM, LANE_16, 1, part, want[c], clamped);
+        if (r == workers - 1) completing[c] = p;
+        send_part(job, c % slots, (c / slots) % 2, r, part, 1);
+        p++;
+      end
+    end
+    $display("[%0d] backlog drain: job %0d queues %0d parts, N %0d, P 1, output stalled", now(),
+             job, parts, workers);
+
+    // Hold the output until the input has stopped
+    low_run = 0;
+    start = now();
+    while (low_run < STALL_RUN && now() - start < 5000) begin
+      @(posedge vif.clk);
+      if (vif.in_tvalid === 1'b1 && vif.in_tready === 1'b1 && vif.in_tlast === 1'b1)
+        last_beat_at.push_back(now());
+      low_run = (vif.in_tready !== 1'b1) ? low_run + 1 : 0;
+    end
+    results_held = out_mon.received.size() - first_out;
+    expect_true(low_run >= STALL_RUN, $sformatf(
+                "in_tready never stayed low for %0d cycles behind the stalled output", STALL_RUN));
+    $display("[%0d] backlog drain: input stopped with %0d parts taken and %0d RESULTs out", now(),
+             in_headers - headers_at_start, results_held);
+
+    // Let the output go and count in_tready low from the first cycle with out_tready high
+    out_mon.stall = 0;
+    do begin
+      @(posedge vif.clk);
+      if (vif.in_tvalid === 1'b1 && vif.in_tready === 1'b1 && vif.in_tlast === 1'b1)
+        last_beat_at.push_back(now());
+    end while (vif.out_tready !== 1'b1);
+    released = now();
+    low_total = 0;
+    low_late = 0;
+    late_beats = 0;
+    late_cycles = 0;
+    first_high = -1;
+    while (last_beat_at.size() < parts && now() - released < 20 * parts) begin
+      if (vif.in_tready !== 1'b1) begin
+        low_total++;
+        if (first_high >= 0) low_late++;
+      end else if (first_high < 0) begin
+        first_high = now();
+      end
+      if (first_high >= 0 && vif.in_tvalid === 1'b1) begin
+        late_cycles++;
+        if (vif.in_tready === 1'b1) late_beats++;
+      end
+      if (vif.in_tvalid === 1'b1 && vif.in_tready === 1'b1 && vif.in_tlast === 1'b1)
+        last_beat_at.push_back(now());
+      @(posedge vif.clk);
+    end
+    expect_true(last_beat_at.size() == parts, $sformatf(
+                "%0d of %0d parts taken", last_beat_at.size(), parts));
+    $display(
+        "[%0d] backlog drain: out_tready high at %0d, in_tready low in %0d cycles after it (bound %0d), first high at +%0d",
+        now(), released, low_total, LOW_BOUND, first_high - released);
+    $display("[%0d] backlog drain: then %0d beats taken in %0d cycles with in_tvalid high", now(),
+             late_beats, late_cycles);
+    expect_true(low_total <= LOW_BOUND, $sformatf(
+                "in_tready low in %0d cycles after out_tready rose, bound %0d", low_total,
+                LOW_BOUND));
+    expect_true(low_late == 0 && late_beats == late_cycles, $sformatf(
+                "in_tready low again in %0d cycles once it had risen, %0d beats in %0d cycles",
+                low_late, late_beats, late_cycles));
+
+    // Check every RESULT
+    for (int c = 0; c < chunks; c++)
+      expect_output(KIND_RESULT, job, c % slots, (c / slots) % 2, workers - 1, want[c], 1,
+                    $sformatf("backlog chunk %0d", c));
+
+    // Result latency of the chunks completed after the drain bound, and when it last ran over
+    judged = 0;
+    worst = 0;
+    over = 0;
+    drained_at = released;
+    for (int c = 0; c < chunks && last_beat_at.size() == parts; c++) begin
+      frb_reduce_tb_packet pkt = out_mon.received[first_out+c];
+      longint taken = last_beat_at[completing[c]];
+      int latency = int'(pkt.valid_at - taken);
+      if (taken < released) continue;
+      if (latency > LATENCY_LIMIT) drained_at = taken;
+      if (taken <= released + DRAIN_BOUND) continue;
+      judged++;
+      if (latency > worst) worst = latency;
+      if (latency > LATENCY_LIMIT) over++;
+    end
+    $display(
+        "[%0d] backlog drain: RESULT latency within %0d cycles from +%0d on; after +%0d, %0d chunks, worst %0d cycles, %0d over",
+        now(), LATENCY_LIMIT, drained_at - released, DRAIN_BOUND, judged, worst, over);
+    expect_true(judged > chunks / 2 && over == 0, $sformatf(
+                "%0d of %0d RESULTs completed more than %0d cycles after the release took over %0d cycles (worst %0d)",
+                over, judged, DRAIN_BOUND, LATENCY_LIMIT, worst));
+    read_counters(parts, chunks, 0, 0, "backlog drain");
+    final_check();
+  endtask
 endclass
