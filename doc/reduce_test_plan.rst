@@ -196,6 +196,10 @@ What is tested where
    * - Output backpressure, random and in bursts
      - ``reduce_n1``, ``reduce_n32``, ``reduce_ops``, ``reduce_r2_busy_overlap``,
        ``reduce_random_*``
+   * - A backlog of P = 1 parts on consecutive slots, built while the output
+       is stalled, drains once the output runs, and the input returns to one
+       beat a cycle
+     - ``reduce_backlog_drain``, ``reduce_accum_rate``
    * - Losses, duplicates and damage in the network
      - ``reduce_n1``, ``reduce_n32``, ``reduce_ops``, ``reduce_random_*``
 
@@ -265,6 +269,31 @@ in which a part left over would be taken as a duplicate or would complete the
 chunk early, and on one untouched slot. Each of these chunks is checked
 exactly.
 
+``reduce_backlog_drain`` builds a backlog behind a stalled output and lets it
+go. Job 3 (slots 16 to 47, N = 8, P = 1, ``SUM`` of 16-bit lanes) has 64
+chunks, chunk c on slot c mod 32 and version (c / 32) mod 2. The eight
+workers send one part each in every round, worker r its part of chunk t - r
+in round t, so parts that follow each other lie on consecutive slots and a
+chunk completes with every part of worker 7. All 512 parts are queued with
+no gap while ``out_tready`` is held low, and the output is released once
+``in_tready`` has been low for 16 cycles in a row. From the first cycle with
+``out_tready`` high the test counts the cycles with ``in_tready`` low, checks
+that ``in_tready`` stays high in every cycle with ``in_tvalid`` high once it
+has risen, and records when the last beat of each part is taken. Every RESULT
+is checked beat by beat and by the model, and so are the counters.
+
+The test also checks that the backlog drains. A RESULT whose completing part
+is taken more than 95 cycles after the release must have its header on
+``out_tvalid`` within 10 cycles of that part's last beat. At the release at
+most 33 parts wait (32 in the packet buffer and one in the skid buffer). At
+one accumulator slot a cycle the engine handles 8 parts in 9 cycles while the
+input brings one part every two cycles, so the backlog shrinks by 8/9 - 1/2 =
+7/18 of a part a cycle and is gone 85 cycles after the restart. The restart
+takes at most 10 cycles (see the Performance section). With no backlog left,
+a part meets the engine as an idle engine would, so the 10-cycle result
+latency of *Fribourg-LLC reduction engine interface*, section Performance, is
+taken to apply.
+
 Performance
 ===========
 
@@ -291,10 +320,88 @@ Performance
        ``out_tvalid``, engine idle, N = 1 and 2, P = 1 to 8
      - at most 10 cycles
      - ``reduce_latency``
+   * - ``in_tready`` low after ``out_tready`` rises on a backlog of P = 1
+       parts, N = 8, on consecutive slots
+     - at most 10 cycles in all, then never low
+     - ``reduce_backlog_drain``
+   * - RESULT latency of the chunks completed more than 95 cycles after
+       ``out_tready`` rises on that backlog
+     - at most 10 cycles
+     - ``reduce_backlog_drain``
+   * - Accumulator slots a cycle, ops offered back to back with the credits
+       returned at once: a random stream at each P, an ADD chain at each P
+       from 2 to 8, mixed P, and P = 1 parts on two slots of one bank in turn
+     - one slot a cycle
+     - ``reduce_accum_rate``
+   * - Accumulator slots a cycle on a backlog of P = 1 parts of N = 8
+       workers on consecutive slots, held by withheld credits and then let go,
+       chunk by chunk and with the workers a slot apart
+     - one slot a cycle from the first release on
+     - ``reduce_accum_rate``
 
 The performance tests count the cycles with ``in_tready`` low from the first
 beat taken to the last, and fail on any. The latency test fails on a latency
 above 10 cycles. Each prints its figures.
+
+``reduce_backlog_drain`` bounds the cycles with ``in_tready`` low after the
+release as follows, counted from the first cycle T with ``out_tready`` high.
+The four beats in the egress leave in cycles T to T + 3 (4). The RESULT that
+waits at the accumulator's head then takes its header and payload slots (2),
+and its buffer row is freed in the cycle after its last slot (1). The ingress
+writes the waiting payload beat into that row and raises its registered
+``in_tready`` (2), and the first credit takes a cycle to reach the
+accumulator (1). That gives 10 cycles. After that the accumulator frees 8
+rows in 9 slots while the input fills one row in two cycles, so the packet
+buffer cannot fill again and ``in_tready`` must stay high.
+
+The unit test ``reduce_accum_rate`` (in ``dv/unit/reduce_accum/tests.txt``)
+drives the accumulator alone. Each stream's ops are offered with no gap, and
+the test prints each stream's slots, cycles and rate. A stream fails when
+an op is released later than its own slots after the op before it, counted
+from the first op for the plain streams and from the release of the credits
+for the backlogs. The backlogs also require that the op at the head when the
+credits return sends a packet and that more than half of the stream waited
+behind it. A second stream on the two slots of one bank, with the parts in
+random order, is measured and printed only, because it does not run at one
+slot a cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 18 30 12
+
+   * - Measure
+     - Limit
+     - Result
+     - Make target
+   * - ``in_tready`` low after ``out_tready`` rises on the backlog
+       (``reduce_backlog_drain``)
+     - at most 10 cycles
+     - 5 cycles, the first 5 after the release
+     - ``make test``
+   * - Input after ``in_tready`` rises (``reduce_backlog_drain``)
+     - one beat a cycle
+     - 855 beats in 855 cycles with ``in_tvalid`` high
+     - ``make test``
+   * - RESULT latency after the drain bound (``reduce_backlog_drain``)
+     - at most 10 cycles after 95 cycles
+     - 9 of 52 chunks over, worst 35 cycles; within 10 cycles from 227
+       cycles after the release on (fails)
+     - ``make test``
+   * - Accumulator rate, every judged stream (``reduce_accum_rate``)
+     - one slot a cycle
+     - 1.000 in all 17 streams, 125 slots in 125 cycles for the P = 1
+       random stream, 144 in 144 for P = 1 on two slots of one bank in turn
+     - ``make test``
+   * - Accumulator rate on the P = 1 backlogs (``reduce_accum_rate``)
+     - one slot a cycle
+     - 1.000 chunk by chunk (191 slots in 191 cycles) and with the workers a
+       slot apart (163 in 163), each restarting 2 cycles after the credits
+     - ``make test``
+   * - Accumulator rate, P = 1 on two slots of one bank in random order
+       (``reduce_accum_rate``)
+     - none set
+     - 0.900, 144 slots in 160 cycles with 10 slips
+     - ``make test``
 
 Cover points
 ============
@@ -316,7 +423,8 @@ it.
        issues). ``reduce_reset`` offers a beat in it
    * - ``c_in_buffer_full``
      - The packet buffer is full and ``in_tready`` is low
-     - ``reduce_r2_busy_overlap``, ``reduce_random_*``
+     - ``reduce_r2_busy_overlap``, ``reduce_random_*``,
+       ``reduce_backlog_drain``
    * - ``c_malformed_early_last``
      - A packet dropped for ``in_tlast`` before beat P
      - ``reduce_malformed``, ``reduce_random_*``
@@ -336,7 +444,8 @@ it.
    * - ``c_out_stall_full``
      - Output packets wait behind a stalled ``out_tready`` with the egress
        full
-     - ``reduce_r2_busy_overlap``, ``reduce_reset``, ``reduce_random_*``
+     - ``reduce_r2_busy_overlap``, ``reduce_reset``, ``reduce_random_*``,
+       ``reduce_backlog_drain``
    * - ``c_slot_bypass``
      - A contribution reads a slot state that the one before it has not yet
        written back
@@ -408,7 +517,8 @@ it.
      - ``reduce_perf_n32``, ``reduce_perf_n1``
    * - ``c_credit_stall``
      - The accumulator waits for room in the egress
-     - ``reduce_r2_busy_overlap``, ``reduce_random_*``
+     - ``reduce_r2_busy_overlap``, ``reduce_random_*``,
+       ``reduce_backlog_drain``
    * - ``c_sat_clamp``
      - A ``SUM_SAT`` combination clamps a lane
      - ``reduce_r4_sat_orders``, ``reduce_ops``, ``reduce_random_*``
@@ -620,3 +730,30 @@ Known issues
   either way, and the test waits that long before its counter reads.
 * A status event and a write of one in the same cycle are not aimed at by any
   test, so the rule that the bit stays set is not checked.
+* ``reduce_backlog_drain`` fails and is listed in ``dv/known_failures.txt``.
+  Its ``in_tready`` checks pass (5 cycles low, then one beat a cycle), but
+  the backlog drains at about 1.5 cycles a part rather than the 9 cycles for
+  8 parts of one accumulator slot a cycle. RESULT latency comes back within
+  10 cycles only from about 227 cycles after the release, against the bound
+  of 95, and 9 of the 52 judged chunks run over (worst 35 cycles). The
+  accumulator alone drains such a backlog at one slot a cycle
+  (``reduce_accum_rate``), so the limit lies ahead of it in the engine.
+* The ``in_tready`` checks of ``reduce_backlog_drain`` do not depend on the
+  accumulator's bank map. With beat b of every slot in bank b mod 4, applied
+  to a copy of the RTL, an ADD on another row of the same bank takes two
+  cycles, which matches the two cycles in which the input brings a P = 1
+  part, so ``in_tready`` again stays low for 5 cycles and then high. Only
+  the drain check tells the maps apart: on that copy the latency comes back
+  within 10 cycles from 787 cycles after the release, and 44 of the 52
+  judged chunks run over (worst 54 cycles).
+* The specification gives its 10-cycle result latency for an idle engine.
+  ``reduce_backlog_drain`` applies it to chunks that complete once the
+  backlog is gone, which is the test's own reading.
+* In ``reduce_accum_rate``, P = 1 parts on two slots of one bank strictly in
+  turn run at one slot a cycle with either bank map, so that stream shows no
+  bank conflict. The same parts in random order do conflict and run at 0.900
+  slots a cycle, which is printed and not judged.
+* No cover point shows a backlog draining at full rate. It would need a
+  checker property, for example one that covers the packet buffer filling
+  with ``out_tready`` low and the accumulator then issuing a slot in each of
+  the next 16 cycles.
