@@ -21,7 +21,10 @@ package frb_reduce_pkg;
   localparam int BANK_W = 2;
   localparam int BANK_ROWS = 256;
   localparam int BANK_ROW_W = 8;
-  localparam int OP_FIFO_DEPTH = 2;
+  // The slot table counts its S1 op against the op FIFO before the FIFO sees
+  // it, so the FIFO needs three entries or more to pass one op a cycle. Four
+  // fill the store that three would take.
+  localparam int OP_FIFO_DEPTH = 4;
   localparam int OUT_FIFO_DEPTH = 4;
   localparam int WQ_DEPTH = 2;
   localparam int INFLIGHT_W = 7;
@@ -180,10 +183,12 @@ package frb_reduce_pkg;
   // Bank of beat b of slot s: (s + b) mod 4
   // The slot index turns the bank sequence, so back-to-back parts of one
   // beat on consecutive slots read and write different banks.
+  /* verilator lint_off UNUSEDSIGNAL */  // only the low bits of both turn the bank
   function automatic logic [BANK_W-1:0] bank_of(
       input logic [SLOT_W-1:0] slot_index, input logic [BEAT_W-1:0] beat);
     return slot_index[BANK_W-1:0] + beat[BANK_W-1:0];
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Bank row of beat b of a slot version, unique within the bank of bank_of
   function automatic logic [BANK_ROW_W-1:0] bank_row(

@@ -75,8 +75,8 @@ module frb_reduce_slots
   slot_state_t                    ram_wdata;
 
   // Take a descriptor only with FIFO room for it and the op in S1
-  assign ingress_slots_desc_ready =
-      (op_count + OP_COUNT_W'(desc_valid_s1_q)) < OP_COUNT_W'(OP_FIFO_DEPTH);
+  assign ingress_slots_desc_ready = ({1'b0, op_count} + (OP_COUNT_W + 1)'(desc_valid_s1_q)) <
+      (OP_COUNT_W + 1)'(OP_FIFO_DEPTH);
   assign desc_take_s0 = ingress_slots_desc_valid && ingress_slots_desc_ready;
   assign desc_row_s0 = regs_slots_cfg[ingress_slots_desc.hdr.job].base + ingress_slots_desc.hdr.slot;
 
