@@ -21,6 +21,7 @@ GLS_F := dv/top/files_gls.f
 REDUCE_NETLIST := $(BUILD)/synth/reduce/frb_reduce.v
 REDUCE_SYNTH_SOURCES := $(REDUCE_F) $(shell grep -v '^[-+]' $(REDUCE_F)) syn/frb_reduce.sdc tools/synth_reduce.tcl tools/synth_inputs.tcl
 REDUCE_GLS_LIST := dv/reduce/tests_gls.txt
+REDUCE_GLS_F := dv/reduce/files_gls.f
 
 .DEFAULT_GOAL := all
 
@@ -54,6 +55,9 @@ lint-lists:
 	done
 	@for f in $$(grep -v '^[-+]' $(GLS_F)); do \
 	  [ -f "$$f" ] || { echo "$$f is listed in $(GLS_F) but missing"; exit 1; }; \
+	done
+	@for f in $$(grep -v '^[-+]' $(REDUCE_GLS_F)); do \
+	  [ -f "$$f" ] || { echo "$$f is listed in $(REDUCE_GLS_F) but missing"; exit 1; }; \
 	done
 
 lint: lint-lists
