@@ -156,4 +156,4 @@ model:
 	$(MAKE) -C model
 
 clean:
-	rm -rf $(BUILD)/test $(BUILD)/synth $(BUILD)/gls $(BUILD)/mutants $(BUILD)/coverage $(BUILD)/formal $(BUILD)/pnr
+	rm -rf $(BUILD)/test $(BUILD)/synth $(BUILD)/gls $(BUILD)/mutants $(BUILD)/coverage $(BUILD)/formal $(BUILD)/pnr $(BUILD)/pnr-reduce
