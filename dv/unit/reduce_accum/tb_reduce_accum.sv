@@ -21,7 +21,7 @@ module tb_reduce_accum;
   localparam int NUM_ACTS = 4;
   localparam int NUM_OPS = 6;
   localparam int NUM_LANES = 3;
-  localparam int RANDOM_OPS = 3000;
+  localparam int RANDOM_OPS = 4800;
   localparam int STALL_OPS = 1200;
   localparam int RATE_STREAM_OPS = 96;
   localparam int RATE_MIXED_OPS = 256;
@@ -30,6 +30,14 @@ module tb_reduce_accum;
   localparam int RATE_SAME_BANK_CHUNKS = 8;
   localparam int RATE_BACKLOG_CHUNKS = 24;
   localparam int BACKLOG_QUIET = 24;
+  localparam int WRITE_DELAY = 2;
+  localparam int NEAR_WINDOW = 2;
+  localparam int QUEUE_WINDOW = 2;
+  localparam int GROUP_RANDOM_PERCENT = 10;
+
+  // Bank traffic floors of the random test, about half the lowest count of its three seeds
+  localparam int NEAR_READ_FLOOR = 250;
+  localparam int QUEUED_READ_FLOOR = 3;
 
   // Kinds of rate stream
   localparam int STREAM_FULL = 0;
@@ -116,6 +124,11 @@ module tb_reduce_accum;
     longint                offer_cycle;
     longint                accept_cycle;
     longint                release_cycle;
+    longint                read_cycle    [MAX_BEATS];
+    longint                push_cycle    [MAX_BEATS];
+    bit                    buffer_read   [MAX_BEATS];
+    bit                    pushed        [MAX_BEATS];
+    int                    pushed_beats;
     bit                    offered;
     bit                    accepted;
     bit                    released;
@@ -188,6 +201,14 @@ module tb_reduce_accum;
     int cover_clamp_ops = 0;
     int clamp_beats_total = 0;
     int sat_events_total = 0;
+    int groups_drawn = 0;
+    int bank_groups = 0;
+
+    // Bank traffic of the whole run
+    int bank_reads = 0;
+    int near_reads = 0;
+    int meet_reads = 0;
+    int queued_reads = 0;
 
     function void fail(input string message);
       errors++;
@@ -543,6 +564,8 @@ module tb_reduce_accum;
         checks++;
         if (buffer_owner[now.read_addr] < 0) begin
           fail($sformatf("buffer read of row %0d, which holds no op", now.read_addr));
+        end else begin
+          note_buffer_read(all_ops[buffer_owner[now.read_addr]], int'(now.read_addr));
         end
       end
 
@@ -552,6 +575,16 @@ module tb_reduce_accum;
       check_saturate();
       check_write_jobs();
     endtask
+
+    // Record the cycle in which a beat read its buffer row, the last one if it read it again
+    function void note_buffer_read(input op_item item, input int row);
+      int beat;
+      beat = (row - int'(item.op.buf_addr) + BUF_BEATS) % BUF_BEATS;
+      if (beat < int'(item.op.beats)) begin
+        item.read_cycle[beat]  = cycle;
+        item.buffer_read[beat] = 1'b1;
+      end
+    endfunction
 
     // Releases come in op order, each with the P of its op
     task check_release();
@@ -648,6 +681,11 @@ module tb_reduce_accum;
                      now.egress_beat.hdr.rank
                      ));
         end else begin
+          if (item.pushed_beats < MAX_BEATS) begin
+            item.push_cycle[item.pushed_beats] = cycle;
+            item.pushed[item.pushed_beats] = 1'b1;
+          end
+          item.pushed_beats++;
           checks++;
           if (now.egress_beat.data !== want.data) begin
             fail($sformatf(
@@ -747,8 +785,43 @@ module tb_reduce_accum;
       end
     endfunction
 
-    // Random streams by the slot protocol, on a few slots at a time
-    task random_stream(input int count, input int min_beats, input int max_beats, input bit gaps);
+    // Draw the P of a grouped slot, 1 and 2 more often than the others
+    function int draw_group_beats();
+      int pick;
+      pick = $urandom_range(0, 19);
+      if (pick < 8) begin
+        return 1;
+      end else if (pick < 13) begin
+        return 2;
+      end
+      return $urandom_range(3, MAX_BEATS);
+    endfunction
+
+    // Draw a slot of a bank group, mostly one with the bank sequence of the base slot. Slots
+    // four apart share the bank of every beat. On a neighbour one or two slots up, beat b
+    // lands in the bank of beat b + 1 or b + 2 of the base, and the op boundaries and header
+    // slots bring such beats into the same cycles.
+    function int draw_group_slot(input int base);
+      int pick;
+      int offset;
+      pick = $urandom_range(0, 9);
+      if (pick < 5) begin
+        offset = 0;
+      end else if (pick < 7) begin
+        offset = 1;
+      end else if (pick < 9) begin
+        offset = 2;
+      end else begin
+        offset = 3;
+      end
+      return (base + offset + BANKS * $urandom_range(0, SLOTS / BANKS - 1)) % SLOTS;
+    endfunction
+
+    // Random streams by the slot protocol, on a few slots at a time. A grouped stream draws
+    // most of its slot sets as bank groups, because slots drawn at random under the bank map
+    // seldom read a bank that a write of another row is waiting for.
+    task random_stream(input int count, input int min_beats, input int max_beats, input bit gaps,
+                       input bit grouped = 1'b0);
       int made;
       int active[$];
       bit last_version[SLOTS];
@@ -756,12 +829,37 @@ module tb_reduce_accum;
       while (made < count) begin
         int slots_used;
         int length;
+        int base;
+        int group_beats;
+        bit in_group;
+        bit burst;
         active.delete();
-        slots_used = $urandom_range(1, 4);
+
+        // Draw the group's shape
+        if (grouped) begin
+          in_group = ($urandom_range(0, 99) >= GROUP_RANDOM_PERCENT);
+          slots_used = $urandom_range(0, 9);
+          slots_used = (slots_used == 0) ? 1 : (slots_used < 4) ? 2 : (slots_used < 7) ? 3 : 4;
+          base = $urandom_range(0, SLOTS - 1);
+          group_beats = ($urandom_range(0, 3) != 0) ? draw_group_beats() : 0;
+          burst = in_group && ($urandom_range(0, 1) == 0);
+          groups_drawn++;
+          if (in_group) begin
+            bank_groups++;
+          end
+        end else begin
+          in_group = 1'b0;
+          slots_used = $urandom_range(1, 4);
+          base = 0;
+          group_beats = 0;
+          burst = 1'b0;
+        end
+
+        // Pick distinct slots and give each a fresh setting
         while (active.size() < slots_used) begin
           int slot_index;
           bit used;
-          slot_index = $urandom_range(0, SLOTS - 1);
+          slot_index = in_group ? draw_group_slot(base) : $urandom_range(0, SLOTS - 1);
           used = 1'b0;
           foreach (active[i]) begin
             used |= (active[i] == slot_index);
@@ -769,9 +867,18 @@ module tb_reduce_accum;
           if (!used) begin
             active.push_back(slot_index);
             configure_random(slot_index);
-            cfg_beats[slot_index] = $urandom_range(min_beats, max_beats);
+            if (!grouped) begin
+              cfg_beats[slot_index] = $urandom_range(min_beats, max_beats);
+            end else begin
+              cfg_beats[slot_index] = (group_beats > 0) ? group_beats : draw_group_beats();
+              if (in_group && cfg_workers[slot_index] > 1) begin
+                cfg_workers[slot_index] = $urandom_range(3, 8);
+              end
+            end
           end
         end
+
+        // Draw ops on the slots in random order
         length = $urandom_range(10, 60);
         for (int i = 0; i < length && made < count; i++) begin
           int slot_index;
@@ -780,10 +887,131 @@ module tb_reduce_accum;
           version = ($urandom_range(0, 3) == 0) ? !last_version[slot_index] :
               last_version[slot_index];
           last_version[slot_index] = version;
-          protocol_op(slot_index, version, gaps ? draw_gap() : 0);
+          protocol_op(slot_index, version, (gaps && !burst) ? draw_gap() : 0);
           made++;
         end
       end
+    endtask
+
+    // Count the bank reads issued up to NEAR_WINDOW cycles after a beat that writes another
+    // row of the same bank. A beat of STORE or ADD is taken as issued when it reads its buffer
+    // row, and a RESEND beat WRITE_DELAY cycles before its output beat. A read is also counted
+    // as queued when the write still waits in the write queue by the rules of the architecture:
+    // it entered the queue because R read its bank in the write's W cycle, or skipped the bank
+    // for the row held in W, and R has read that bank in every cycle since.
+    task count_bank_traffic();
+      longint window_cycle[$];
+      int     window_bank [$];
+      int     window_row  [$];
+      int     read_bank   [longint];
+      bit     skip_at_w   [longint];
+      int     mismatches;
+
+      bank_reads = 0;
+      near_reads = 0;
+      meet_reads = 0;
+      queued_reads = 0;
+      mismatches = 0;
+      foreach (all_ops[i]) begin
+        op_item item;
+        item = all_ops[i];
+        if (item.op.act == ACT_DROP) begin
+          continue;
+        end
+        for (int b = 0; b < int'(item.op.beats); b++) begin
+          longint issue;
+          int     bank;
+          int     row;
+          bit     skips;
+          bit     near;
+          bit     meets;
+          bit     queued;
+
+          // Find the issue cycle, and compare the buffer read with the output beat
+          if (item.op.act == ACT_RESEND) begin
+            if (!item.pushed[b]) begin
+              fail($sformatf("bank traffic: beat %0d of %s was never pushed", b, op_text(item)));
+              continue;
+            end
+            issue = item.push_cycle[b] - WRITE_DELAY;
+          end else begin
+            if (!item.buffer_read[b]) begin
+              fail($sformatf("bank traffic: beat %0d of %s never read its buffer row", b, op_text(
+                   item)));
+              continue;
+            end
+            issue = item.read_cycle[b];
+            if (item.pushed[b] && item.push_cycle[b] != issue + WRITE_DELAY) begin
+              mismatches++;
+            end
+          end
+          bank = int'(bank_of(item.op.slot_index, BEAT_W'(b)));
+          row  = int'(bank_row(item.op.slot_index, item.op.hdr.version, BEAT_W'(b)));
+
+          // Drop writes that no later read can meet
+          while (window_cycle.size() > 0 &&
+                 window_cycle[0] + WRITE_DELAY + QUEUE_WINDOW < issue) begin
+            void'(window_cycle.pop_front());
+            void'(window_bank.pop_front());
+            void'(window_row.pop_front());
+          end
+
+          // Skip the bank for a row that X or W is about to write
+          if (item.op.act != ACT_STORE) begin
+            skips = 1'b0;
+            foreach (window_cycle[w]) begin
+              if (window_bank[w] == bank && window_row[w] == row &&
+                  issue - window_cycle[w] <= WRITE_DELAY) begin
+                skips = 1'b1;
+                if (issue - window_cycle[w] == WRITE_DELAY) begin
+                  skip_at_w[issue] = 1'b1;
+                end
+              end
+            end
+            if (!skips) begin
+              read_bank[issue] = bank;
+              bank_reads++;
+              near   = 1'b0;
+              meets  = 1'b0;
+              queued = 1'b0;
+              foreach (window_cycle[w]) begin
+                longint write;
+                write = window_cycle[w] + WRITE_DELAY;
+                if (window_bank[w] == bank && window_row[w] != row) begin
+                  bit held;
+                  near  |= (issue - window_cycle[w] <= NEAR_WINDOW);
+                  meets |= (write == issue);
+
+                  // Keep the write queued while R reads its bank
+                  held = (write < issue) &&
+                      ((read_bank.exists(write) && read_bank[write] == bank) ||
+                       skip_at_w.exists(write));
+                  for (longint c = write + 1; c < issue; c++) begin
+                    held &= read_bank.exists(c) && read_bank[c] == bank;
+                  end
+                  queued |= held;
+                end
+              end
+              near_reads += int'(near);
+              meet_reads += int'(meets);
+              queued_reads += int'(queued);
+            end
+          end
+
+          // Remember the write of the beat
+          if (item.writes) begin
+            window_cycle.push_back(issue);
+            window_bank.push_back(bank);
+            window_row.push_back(row);
+          end
+        end
+      end
+
+      check(mismatches == 0, $sformatf(
+            "bank traffic: %0d output beats not pushed %0d cycles after their buffer read",
+            mismatches, WRITE_DELAY));
+      $display("tb_reduce_accum: bank traffic: %0d bank reads, %0d issued up to %0d cycles after a write of another row of their bank, %0d of them in the W cycle of that write, %0d while such a write was queued",
+               bank_reads, near_reads, NEAR_WINDOW, meet_reads, queued_reads);
     endtask
 
     task report_progress(input string what);
@@ -1045,11 +1273,24 @@ module tb_reduce_accum;
 
   task automatic test_random();
     for (int part = 0; part < 4; part++) begin
-      m.random_stream(RANDOM_OPS / 4, 1, MAX_BEATS, 1'b1);
+      m.random_stream(RANDOM_OPS / 4, 1, MAX_BEATS, 1'b1, 1'b1);
       wait_idle();
       m.report_progress($sformatf("random part %0d", part));
     end
     m.check_coverage();
+
+    // Judge the bank traffic against its floors
+    $display("tb_reduce_accum: %0d slot groups, %0d of them bank groups", m.groups_drawn,
+             m.bank_groups);
+    m.count_bank_traffic();
+    m.check(m.near_reads >= NEAR_READ_FLOOR, $sformatf(
+            "bank traffic: %0d reads close behind a write of another row of their bank, floor %0d",
+            m.near_reads, NEAR_READ_FLOOR));
+    m.check(m.queued_reads >= QUEUED_READ_FLOOR, $sformatf(
+            "bank traffic: %0d reads while a write of another row of their bank was queued, floor %0d",
+            m.queued_reads, QUEUED_READ_FLOOR));
+    $display("tb_reduce_accum: bank traffic floors %0d close behind a write, %0d queued",
+             NEAR_READ_FLOOR, QUEUED_READ_FLOOR);
   endtask
 
   task automatic test_credit_stall();
