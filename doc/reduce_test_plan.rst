@@ -200,6 +200,21 @@ What is tested where
        is stalled, drains once the output runs, and the input returns to one
        beat a cycle
      - ``reduce_backlog_drain``, ``reduce_accum_rate``
+   * - Accumulator write queue and bypass: writes that meet a read of their
+       bank, and reads of a bank while the queue holds another row of it,
+       with STORE, ADD, RESEND, DROP and RESULT ops at every P, credit stalls
+       and gaps
+     - ``reduce_accum_random_*`` (in ``dv/unit/reduce_accum/tests.txt``).
+       Nine in ten slot sets are drawn as bank groups, slots equal modulo 4
+       mixed with slots one to three above them, with P = 1 and 2 drawn more
+       often and half of the groups sent without gaps. From the cycle in
+       which each beat reads its buffer row or is pushed, each test counts
+       the bank reads issued up to two cycles after a write of another row
+       of their bank, and the reads made while such a write still waits in
+       the queue by the rules of *Fribourg-LLC reduction engine
+       architecture*, section Accumulator. A test fails below 250 and 3 of
+       them. Seeds 11, 12 and 13 gave 591, 501 and 699, and 33, 7 and 31, in
+       the simulator (``make test``)
    * - Losses, duplicates and damage in the network
      - ``reduce_n1``, ``reduce_n32``, ``reduce_ops``, ``reduce_random_*``
 
