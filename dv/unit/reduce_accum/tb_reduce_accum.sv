@@ -29,11 +29,20 @@ module tb_reduce_accum;
   localparam int RATE_WORKERS = 8;
   localparam int RATE_SAME_BANK_CHUNKS = 8;
   localparam int RATE_BACKLOG_CHUNKS = 24;
+  localparam int RATE_ONE_BANK_FIRST = 33;
+  localparam int RATE_ONE_BANK_SLOTS = 4;
+  localparam int RATE_ONE_BANK_CHUNKS = 4;
+  localparam int RATE_CONSECUTIVE_FIRST = 24;
+  localparam int RATE_CONSECUTIVE_SLOTS = 8;
+  localparam int RATE_BOUNDARY_BEATS[4] = '{2, 3, 6, 7};
   localparam int BACKLOG_QUIET = 24;
   localparam int WRITE_DELAY = 2;
   localparam int NEAR_WINDOW = 2;
   localparam int QUEUE_WINDOW = 2;
   localparam int GROUP_RANDOM_PERCENT = 10;
+  localparam int TWO_BANK_PARTS = 8;
+  localparam int TWO_BANK_FILLER_SLOT = 62;
+  localparam int TWO_BANK_STALL_SLOT = 56;
 
   // Bank traffic floors of the random test, about half the lowest count of its three seeds
   localparam int NEAR_READ_FLOOR = 250;
@@ -1301,6 +1310,96 @@ module tb_reduce_accum;
     end
   endtask
 
+  // P=1 parts on slots of two banks, queued behind a RESULT that waits for a credit. Once the
+  // credits return, the queue holds a beat of each bank when the last part reads the bank of
+  // the older entry while W pushes a beat of the other bank, so R must hold for a cycle there.
+  task automatic two_bank_queue_run(input int shift, input int base, input bit version);
+    int     order      [TWO_BANK_PARTS] = '{0, 4, 8, 12, 1, 5, 9, 16};
+    int     slots      [TWO_BANK_PARTS];
+    int     filler_slot;
+    int     stall_slot;
+    int     stall_op;
+    int     first_part;
+    longint let_go;
+    string  slot_list;
+    string  spacing_list;
+
+    // Configure one job on the parts' slots and a second for the RESULTs
+    slot_list = "";
+    foreach (order[i]) begin
+      slots[i] = base + shift + order[i];
+      slot_list = {slot_list, $sformatf(" %0d", slots[i])};
+      m.configure_slot(slots[i], 1 + shift, 1, 3, op_e'((shift + i) % NUM_OPS),
+                       lane_e'(i % NUM_LANES));
+      m.cfg_base[slots[i]] = base;
+    end
+    filler_slot = TWO_BANK_FILLER_SLOT;
+    stall_slot  = TWO_BANK_STALL_SLOT + (shift + 2) % BANKS;
+    m.configure_slot(filler_slot, 6, OUT_FIFO_DEPTH - 1, 1, OP_SUM, LANE_32);
+    m.configure_slot(stall_slot, 6, 1, 1, OP_MAX_U, LANE_16);
+    $display("tb_reduce_accum: two-bank queue, slots%s v%0d", slot_list, version);
+
+    // Store the first part of every chunk
+    foreach (slots[i]) begin
+      m.add_op(ACT_STORE, 1'b0, slots[i], version, 0, 0, STYLE_RANDOM);
+    end
+    wait_idle();
+
+    // Fill the egress, then stop at a RESULT with the parts queued behind it. The stalled
+    // RESULT lies in a bank that the parts do not use, so its write cannot shift their timing.
+    m.credits_held = 1'b1;
+    m.add_op(ACT_STORE, 1'b1, filler_slot, 1'b0, 0, 0, STYLE_RANDOM);
+    stall_op = m.all_ops.size();
+    m.add_op(ACT_STORE, 1'b1, stall_slot, 1'b0, 0, 0, STYLE_RANDOM);
+    first_part = m.all_ops.size();
+    foreach (slots[i]) begin
+      m.add_op(ACT_ADD, 1'b0, slots[i], version, 1, 0, STYLE_RANDOM);
+    end
+    while (!m.all_ops[stall_op-1].released || m.cycle - m.last_progress < BACKLOG_QUIET) begin
+      @(posedge clk);
+    end
+
+    // Return the credits and let the parts run
+    let_go = m.cycle;
+    m.credits_held = 1'b0;
+    wait_idle();
+    m.check(m.all_ops[stall_op].release_cycle > let_go, $sformatf(
+            "two-bank queue: %s was released before the credits returned", m.op_text(
+            m.all_ops[stall_op])));
+
+    // Back to back up to the last part, which R holds for one cycle
+    spacing_list = "";
+    for (int i = 1; i < TWO_BANK_PARTS; i++) begin
+      op_item item;
+      longint spacing;
+      int     expected;
+      item = m.all_ops[first_part+i];
+      spacing = item.release_cycle - m.all_ops[first_part+i-1].release_cycle;
+      expected = (i == TWO_BANK_PARTS - 1) ? 2 : 1;
+      spacing_list = {spacing_list, $sformatf(" %0d", spacing)};
+      m.check(spacing == expected, $sformatf(
+              "two-bank queue: %s released %0d cycles after the part before it, expected %0d",
+              m.op_text(item), spacing, expected));
+    end
+    $display("tb_reduce_accum: two-bank queue, release spacing of the parts:%s", spacing_list);
+
+    // Complete every chunk so that each RESULT is compared with the model
+    foreach (slots[i]) begin
+      m.add_op(ACT_ADD, 1'b1, slots[i], version, 2, 0, STYLE_RANDOM);
+    end
+    wait_idle();
+    m.report_progress($sformatf("two-bank queue, shift %0d v%0d", shift, version));
+  endtask
+
+  // Every shift of the two banks, on two sets of rows
+  task automatic test_two_bank_queue();
+    for (int half = 0; half < 2; half++) begin
+      for (int shift = 0; shift < BANKS; shift++) begin
+        two_bank_queue_run(shift, half * SLOTS / 2, 1'(half));
+      end
+    end
+  endtask
+
   // Two slots one bank apart, N workers' parts on them strictly in turn or in random order
   task automatic same_bank_stream(input bit shuffled);
     int low_slot;
@@ -1361,6 +1460,63 @@ module tb_reduce_accum;
     end
     let_go = m.cycle;
     m.credits_held = 1'b0;
+  endtask
+
+  // P=1 parts in turn on slots of one bank, each slot on its own rows. Every ADD reads and
+  // writes the one single-port bank, so the stream cannot run at one slot a cycle.
+  task automatic one_bank_stream(output string name);
+    string slot_list;
+    slot_list = "";
+    for (int i = 0; i < RATE_ONE_BANK_SLOTS; i++) begin
+      int slot_index;
+      slot_index = RATE_ONE_BANK_FIRST + BANKS * i;
+      if (i == RATE_ONE_BANK_SLOTS - 1) begin
+        slot_list = {slot_list, " and "};
+      end else if (i > 0) begin
+        slot_list = {slot_list, ", "};
+      end
+      slot_list = {slot_list, $sformatf("%0d", slot_index)};
+      m.configure_slot(slot_index, 4 + i, 1, RATE_WORKERS, op_e'(i % NUM_OPS),
+                       lane_e'(i % NUM_LANES));
+    end
+    for (int k = 0; k < RATE_ONE_BANK_CHUNKS; k++) begin
+      for (int rank = 0; rank < RATE_WORKERS; rank++) begin
+        for (int i = 0; i < RATE_ONE_BANK_SLOTS; i++) begin
+          m.add_op(rank == 0 ? ACT_STORE : ACT_ADD, rank == RATE_WORKERS - 1,
+                   RATE_ONE_BANK_FIRST + BANKS * i, 1'(k), rank, 0, STYLE_RANDOM);
+        end
+      end
+    end
+    name = $sformatf("P=1 slots %s in turn", slot_list);
+  endtask
+
+  // Parts on consecutive slots, each round of ranks over both versions of every slot. At
+  // P=3 and 7 the last two writes of an op meet the first two reads of the next op in their
+  // banks, and at P=2 and 6 the same happens behind a RESULT header.
+  task automatic consecutive_stream(input int beats, input bit results, output string name);
+    int workers;
+    int rounds;
+    workers = results ? 2 : RATE_WORKERS;
+    rounds  = results ? 3 : 1;
+    for (int c = 0; c < RATE_CONSECUTIVE_SLOTS; c++) begin
+      m.configure_slot(RATE_CONSECUTIVE_FIRST + c, c % JOBS, beats, workers, op_e'(c % NUM_OPS),
+                       lane_e'((c + beats) % NUM_LANES));
+    end
+    for (int k = 0; k < rounds; k++) begin
+      for (int rank = 0; rank < workers; rank++) begin
+        for (int v = 0; v < 2; v++) begin
+          for (int c = 0; c < RATE_CONSECUTIVE_SLOTS; c++) begin
+            m.add_op(rank == 0 ? ACT_STORE : ACT_ADD, rank == workers - 1,
+                     RATE_CONSECUTIVE_FIRST + c, 1'(v), rank, 0, STYLE_RANDOM);
+          end
+        end
+      end
+    end
+    name = $sformatf("P=%0d slots %0d to %0d in turn, N=%0d", beats, RATE_CONSECUTIVE_FIRST,
+                     RATE_CONSECUTIVE_FIRST + RATE_CONSECUTIVE_SLOTS - 1, workers);
+    if (results) begin
+      name = {name, ", RESULT on every ADD"};
+    end
   endtask
 
   // Streams with ops always offered, credits back at once unless held for a backlog
@@ -1429,6 +1585,32 @@ module tb_reduce_accum;
     kinds.push_back(STREAM_FIGURE);
     let_go.push_back(-1);
     names.push_back("P=1 slots s and s+4 in random order");
+
+    // P=1 on four slots of one bank in turn is only measured
+    begin
+      string name;
+      wait_idle();
+      first_op.push_back(m.all_ops.size());
+      one_bank_stream(name);
+      last_op.push_back(m.all_ops.size() - 1);
+      kinds.push_back(STREAM_FIGURE);
+      let_go.push_back(-1);
+      names.push_back(name);
+    end
+
+    // Consecutive slots where an op boundary meets a bank, without and with RESULT headers
+    foreach (RATE_BOUNDARY_BEATS[j]) begin
+      for (int results = 0; results < 2; results++) begin
+        string name;
+        wait_idle();
+        first_op.push_back(m.all_ops.size());
+        consecutive_stream(RATE_BOUNDARY_BEATS[j], 1'(results), name);
+        last_op.push_back(m.all_ops.size() - 1);
+        kinds.push_back(STREAM_FULL);
+        let_go.push_back(-1);
+        names.push_back(name);
+      end
+    end
 
     // Backlogs of P=1 parts behind a credit stall, chunk by chunk and with workers a slot apart
     for (int skewed = 0; skewed < 2; skewed++) begin
@@ -1538,6 +1720,7 @@ module tb_reduce_accum;
       "credit_stall": return 20000;
       "random": return 50000;
       "rate": return 10000;
+      "two_bank_queue": return 1400;
       default: return 1;
     endcase
   endfunction
@@ -1589,6 +1772,7 @@ module tb_reduce_accum;
       "credit_stall": test_credit_stall();
       "random": test_random();
       "rate": test_rate();
+      "two_bank_queue": test_two_bank_queue();
       default: m.fail($sformatf("unknown test %s", m.test_name));
     endcase
     read_back();
