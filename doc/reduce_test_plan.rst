@@ -215,6 +215,24 @@ What is tested where
        architecture*, section Accumulator. A test fails below 250 and 3 of
        them. Seeds 11, 12 and 13 gave 591, 501 and 699, and 33, 7 and 31, in
        the simulator (``make test``)
+   * - Accumulator write queue full with beats of two banks: R is held for
+       one cycle when it reads the bank of the older entry while W pushes a
+       beat of the other bank
+     - ``reduce_accum_two_bank_queue`` (in ``dv/unit/reduce_accum/tests.txt``).
+       One job with P = 1 and N = 3 holds a partial chunk on slots 0, 4, 8,
+       12, 1, 5, 9 and 16. A part to each slot in that order waits behind a
+       RESULT that has no credit, and the parts run back to back once the
+       credits return. The test checks that the parts are released one a
+       cycle and the last one two cycles after the one before it, and then
+       completes every chunk and compares each RESULT with the model. It
+       repeats this with the slots shifted by 1, 2 and 3 and on slots 32 to
+       51 with version 1, so every pair of neighbouring banks is used. On the
+       product every run gave the spacing 1 1 1 1 1 1 2 (``make test``). On
+       a copy of the RTL in which R is held only when W's bank is queued and
+       equals R's bank (a deliberate test bug), the bound checker's
+       ``a_wq_no_overflow`` fires in the first run. Verilator stops there.
+       The simulator goes on, and the testbench reports the missing hold and
+       a wrong RESULT in each of the eight runs
    * - Losses, duplicates and damage in the network
      - ``reduce_n1``, ``reduce_n32``, ``reduce_ops``, ``reduce_random_*``
 
@@ -353,6 +371,12 @@ Performance
        chunk by chunk and with the workers a slot apart
      - one slot a cycle from the first release on
      - ``reduce_accum_rate``
+   * - Accumulator slots a cycle, parts in turn on eight consecutive slots at
+       P = 2, 3, 6 and 7, where the last writes of an op meet the first reads
+       of the next op in their banks, with N = 8 and with a RESULT on every
+       ADD (N = 2)
+     - one slot a cycle
+     - ``reduce_accum_rate``
 
 The performance tests count the cycles with ``in_tready`` low from the first
 beat taken to the last, and fail on any. The latency test fails on a latency
@@ -380,6 +404,16 @@ behind it. A second stream on the two slots of one bank, with the parts in
 random order, is measured and printed only, because it does not run at one
 slot a cycle.
 
+Two more groups of streams aim at the bank map. Parts on consecutive slots
+meet a bank at the boundary between two ops when P = 3 or 7, and behind a
+RESULT header when P = 2 or 6, and the write queue must absorb these meets.
+Each of these P runs on slots 24 to 31 once with N = 8 (mostly ADDs without
+output) and once with N = 2 (a RESULT on every ADD), each round of ranks
+going over both versions of every slot in turn, and every stream is judged.
+P = 1 parts in turn on slots 33, 37, 41 and 45 need one read and one write of
+bank 1 for every ADD, so they cannot run at one slot a cycle. That stream
+(N = 8, four chunks on each slot, 128 parts) is measured and printed only.
+
 .. list-table::
    :header-rows: 1
    :widths: 40 18 30 12
@@ -404,8 +438,19 @@ slot a cycle.
      - ``make test``
    * - Accumulator rate, every judged stream (``reduce_accum_rate``)
      - one slot a cycle
-     - 1.000 in all 17 streams, 125 slots in 125 cycles for the P = 1
+     - 1.000 in all 25 streams, 125 slots in 125 cycles for the P = 1
        random stream, 144 in 144 for P = 1 on two slots of one bank in turn
+     - ``make test``
+   * - Accumulator rate on consecutive slots, N = 8 (``reduce_accum_rate``)
+     - one slot a cycle
+     - 1.000 at every P: 272 slots in 272 cycles at P = 2, 400 in 400 at
+       P = 3, 784 in 784 at P = 6 and 912 in 912 at P = 7
+     - ``make test``
+   * - Accumulator rate on consecutive slots, RESULT on every ADD
+       (``reduce_accum_rate``)
+     - one slot a cycle
+     - 1.000 at every P: 240 slots in 240 cycles at P = 2, 336 in 336 at
+       P = 3, 624 in 624 at P = 6 and 720 in 720 at P = 7
      - ``make test``
    * - Accumulator rate on the P = 1 backlogs (``reduce_accum_rate``)
      - one slot a cycle
@@ -416,6 +461,11 @@ slot a cycle.
        (``reduce_accum_rate``)
      - none set
      - 0.900, 144 slots in 160 cycles with 10 slips
+     - ``make test``
+   * - Accumulator rate, P = 1 in turn on slots 33, 37, 41 and 45
+       (``reduce_accum_rate``)
+     - none set
+     - 0.603, 144 slots in 239 cycles with 48 slips
      - ``make test``
 
 Cover points
@@ -768,6 +818,10 @@ Known issues
   turn run at one slot a cycle with either bank map, so that stream shows no
   bank conflict. The same parts in random order do conflict and run at 0.900
   slots a cycle, which is printed and not judged.
+* P = 1 parts on slots equal modulo 4, each on its own row, need one read and
+  one write of a single-port bank for every ADD. In ``reduce_accum_rate`` such
+  parts in turn on slots 33, 37, 41 and 45 run at 0.603 slots a cycle. This
+  is a limit of the bank map, and the figure is printed and not judged.
 * No cover point shows a backlog draining at full rate. It would need a
   checker property, for example one that covers the packet buffer filling
   with ``out_tready`` low and the accumulator then issuing a slot in each of
