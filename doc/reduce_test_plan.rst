@@ -433,8 +433,8 @@ bank 1 for every ADD, so they cannot run at one slot a cycle. That stream
      - ``make test``
    * - RESULT latency after the drain bound (``reduce_backlog_drain``)
      - at most 10 cycles after 95 cycles
-     - 9 of 52 chunks over, worst 35 cycles; within 10 cycles from 227
-       cycles after the release on (fails)
+     - 0 of 52 chunks over, worst 7 cycles; within 10 cycles from 51
+       cycles after the release on
      - ``make test``
    * - Accumulator rate, every judged stream (``reduce_accum_rate``)
      - one slot a cycle
@@ -795,14 +795,6 @@ Known issues
   either way, and the test waits that long before its counter reads.
 * A status event and a write of one in the same cycle are not aimed at by any
   test, so the rule that the bit stays set is not checked.
-* ``reduce_backlog_drain`` fails and is listed in ``dv/known_failures.txt``.
-  Its ``in_tready`` checks pass (5 cycles low, then one beat a cycle), but
-  the backlog drains at about 1.5 cycles a part rather than the 9 cycles for
-  8 parts of one accumulator slot a cycle. RESULT latency comes back within
-  10 cycles only from about 227 cycles after the release, against the bound
-  of 95, and 9 of the 52 judged chunks run over (worst 35 cycles). The
-  accumulator alone drains such a backlog at one slot a cycle
-  (``reduce_accum_rate``), so the limit lies ahead of it in the engine.
 * The ``in_tready`` checks of ``reduce_backlog_drain`` do not depend on the
   accumulator's bank map. With beat b of every slot in bank b mod 4, applied
   to a copy of the RTL, an ADD on another row of the same bank takes two
