@@ -134,40 +134,48 @@ Accumulator model
 
 ``model/frb_reduce_accum.m`` fires one rule per clock for the accumulator and
 lets the slot table push ops and the egress pop beats between clocks. It holds
-one slot with both versions and four banks with the real mapping (beat b in
-bank b mod 4), the two-entry op FIFO, the sequencer, the X and W registers,
-the two-entry write queue, the credit count and the output FIFO's fill level.
-The payload length P is one to five, one per start state, so beats 0 and 4
-fall in one bank in different rows. Ops of every kind (``ACT_STORE`` and
-``ACT_ADD`` with or without ``result``, ``ACT_RESEND``, ``ACT_DROP``) arrive in
-any order on either version, and the egress pops whenever it holds a beat.
+slots 0, 1 and 2 and four banks with the real mapping (beat b of slot s in
+bank (s + b) mod 4, at row {s, version, b / 4}), the op FIFO's head, the
+sequencer, the X and W registers, the two-entry write queue, the credit count
+and the output FIFO's fill level. Every op carries its slot, so beat 0 of an
+op lies in bank 0, 1 or 2, and two ops differ in their first bank by any
+amount from 0 to 3. Slot 0 takes both versions, and slots 1 and 2 take version
+0 only. The payload length P is one to five, one per start state, so beats 0
+and 4 of one op fall in one bank in different rows. Ops of every kind
+(``ACT_STORE`` and ``ACT_ADD`` with or without ``result``, ``ACT_RESEND``,
+``ACT_DROP``) arrive in any order on any slot, and the egress pops whenever it
+holds a beat.
 
 Each clock does the following, in the order of the architecture:
 
 #. R issues the next slot of the head op: a header slot first when the op
    sends a packet, then one slot a beat, or one slot for ``ACT_DROP``. An
    output slot needs a credit. A beat of ``ACT_ADD`` or ``ACT_RESEND`` reads
-   its bank, unless X holds a write of the same row, whose value W will then
-   supply, or W, whose beat then enters the queue so that the queue can
-   supply it. R holds a bank read only while the queue is full, W pushes and
-   the read falls in the bank of the queue's head. The read data reaches X in
-   the next cycle.
+   its bank, unless X holds a write of the same bank and row, whose value W
+   will then supply, or W, whose beat then enters the queue so that the queue
+   can supply it. R holds a bank read only while the queue is full, W pushes
+   and the read falls in the bank of the queue's head. The read data reaches X
+   in the next cycle.
 #. X takes the operand from W, else from the youngest queue entry of the same
-   row, else from the bank's read data, and computes the beat's value.
+   bank and row, else from the bank's read data, and computes the beat's
+   value.
 #. The queue head writes its bank unless R reads that bank.
 #. W pushes an output beat to the egress. A writing beat writes its bank
    when no queued beat waits for that bank and R does not read it, and
    otherwise enters the queue behind any entry that stays. A full queue takes
    the push in a cycle in which its head writes its bank.
 
-Only one row carries data. It is chosen per start state among the beats of
-version 0, and every other row carries its address only. The bypass and the
-queue treat every row alike, so a wrong choice for any row shows when that row
-is the watched one, and the two versions are alike, so the watched row is
-always in version 0. Each write of the watched row stores its write count mod
-4. ``ACT_ADD`` adds one to its operand, and ``ACT_STORE`` writes the next
-count, so a stale operand, or a write lost, repeated or reordered, changes the
-value that the checks see.
+The rules of the model compare banks and rows only, as the RTL does, while the
+checks follow the beat itself, so a map in which two beats shared a bank and
+row would show as a wrong value. Only one beat carries data. It is chosen per
+start state among the beats of version 0 of slot 0, and every other beat
+carries its address only. The bypass and the queue treat every row alike, so a
+wrong choice for any row shows when that row is the watched one. The two
+versions are alike, and so are the slots once the banks are renamed, so the
+watched beat is always in version 0 of slot 0. Each write of the watched row
+stores its write count mod 4. ``ACT_ADD`` adds one to its operand, and
+``ACT_STORE`` writes the next count, so a stale operand, or a write lost,
+repeated or reordered, changes the value that the checks see.
 
 .. list-table::
    :header-rows: 1
@@ -211,6 +219,9 @@ These decisions were taken while writing the model:
   later would only delay R.
 * The output FIFO is kept as a fill level. Its order is the FIFO's own, and
   the order of the beats pushed into it is checked at W.
+* The op FIFO is one entry deep. R looks only at its head, and an op can
+  arrive between any two clocks, so a deeper FIFO adds states but no
+  behaviour.
 * The packet buffer is not modelled. The payload of an ``ACT_STORE`` is the
   next write count of the row.
 
@@ -236,6 +247,34 @@ skipped read relies on W's beat, a push may
 follow the head's write in the same cycle, and R holds only a bank read that
 would block the head of a full queue while W pushes. It runs with
 ``CHECK_RATE`` set and finds no error.
+
+Beats of two banks in the queue
+-------------------------------
+
+While every part started on bank 0, the write queue held beats of one bank
+only. A copy of the earlier model with an invariant to that effect, with P up
+to 8, found no error. Now that the bank sequence turns with the slot, the same
+invariant fails after 476,991 states, in a copy with slots 0 to 3 in both
+versions and P up to 8. Four parts of two beats run back to back:
+``ACT_STORE`` and ``ACT_ADD`` on slot 0, then ``ACT_ADD`` on slot 1 in version
+0 and in version 1. In the cycle in which the queue head of bank 1 drains, R
+reads bank 2 for the last op while W writes bank 2, so W's beat enters the
+queue behind a beat of bank 1.
+
+The hold of R therefore has to cover a W beat of the younger entry's bank as
+well as one of the read's own bank. Fault A7 drops the first case, and the
+queue overflows. With P up to 8 and without the liveness property, the copy of
+this model with fault A7 stops after 812,948 states at P = 1, on a run that
+the slot table never issues (two ``ACT_STORE`` ops without ``result`` on one
+slot version). The copy with slots 0 to 3 in both versions stops after
+1,512,420 states on a run that the slot table can issue once slot s + 1 holds
+parts in both versions, with P = 2 and no op sending a packet: ``ACT_STORE``
+and ``ACT_ADD`` on slot s, ``ACT_ADD`` on slot s + 1 in version 0 and then in
+version 1, ``ACT_STORE`` on slot s + 2 and ``ACT_ADD`` on slot s + 1 in
+version 0, back to back at the accumulator. At the first beat of the last op,
+the queue holds beats 0 and 1 of slot s + 1 in version 1 (banks s + 1 and s +
+2), W holds beat 0 of slot s + 2 (bank s + 2), and R reads bank s + 1. The
+design holds R in that cycle.
 
 Deliberate test faults
 ----------------------
@@ -279,7 +318,8 @@ model. These are deliberate test faults, never part of the models in
    * - A2
      - X takes no operand from the queue.
      - accumulator
-     - operand at X is not the newest value of its row
+     - read of an undefined operand: a beat whose read was skipped because W
+       wrote its row finds no value in the queue
    * - A3
      - R issues output slots without a credit.
      - accumulator
@@ -297,12 +337,20 @@ model. These are deliberate test faults, never part of the models in
      - R never holds a bank read for a full queue.
      - accumulator
      - write queue overflow
+   * - A7
+     - R holds a bank read for a full queue only when a queued beat waits for
+       W's bank and W's beat lies in the read's bank (the fault of row 59 of
+       the engine's deliberate test bugs).
+     - accumulator
+     - write queue overflow: the queue holds beats of two banks, and W's beat
+       lies in the bank of the younger entry
 
 Results
 -------
 
 The figures below come from the last run of ``make model`` (``THREADS=2``) on
-an 8-core machine shared with other jobs. The time includes Rumur's liveness
+an 8-core machine shared with other jobs, that of ``frb_reduce_accum`` from
+``make -C model frb_reduce_accum``. The time includes Rumur's liveness
 proof, which runs on one thread after the search.
 
 .. list-table::
@@ -320,9 +368,9 @@ proof, which runs on one thread after the search.
      - 1 s
      - no error
    * - ``frb_reduce_accum``
-     - 5,449,024
-     - 14,911,104
-     - 110 s
+     - 3,598,928
+     - 9,467,568
+     - 121 s
      - no error
 
 A copy of the slot model with three workers, three chunks and channels of
@@ -341,11 +389,17 @@ the check is on which parts were combined. The slot table's pipeline and its
 S1 bypass are left to the slot table's own checker and tests.
 
 The accumulator model leaves out the packet buffer and its release, the lane
-ALU, header contents, the slot table's op FIFO gating, and slots other than
-one. Another slot uses other rows in the same banks, which the model already
-has through the two versions and beats 0 and 4. The rate check covers only a hold with the queue empty, not the rate over a
-stream, which the engine's performance tests measure. P of 6 to 8, where two beats of one op share a bank in each of
-two banks, is not modelled.
+ALU, header contents, the slot table's op FIFO gating and the order in which
+the slot table may issue ops. It takes any op on any of its slots, including
+runs that the slot table never issues, such as two ``ACT_STORE`` ops without
+``result`` on one slot version back to back. It leaves out slot 3, version 1
+of slots 1 and 2, and so two other rows on one bank sequence other than slot
+0's. A copy with all four slots, slot 0 in both versions and slots 1 to 3 in
+version 0, explored 9,281,856 states in 354 s with no error, over the limit of
+five minutes. The rate check covers only a hold with the queue empty, not the
+rate over a stream, which the engine's performance tests measure. P of 6 to
+8, where two beats of one op share a bank in each of two banks, is not
+modelled.
 
 Directed tests
 --------------

@@ -2,11 +2,14 @@
 
 const
   NUM_BANKS : 4;
+  NUM_SLOTS : 3;
   MAX_BEATS : 5;
   WQ_DEPTH : 2;
   OUT_DEPTH : 4;
-  OPQ_DEPTH : 2;
+  -- R looks only at the head of the op FIFO, so one entry shows every order
+  OPQ_DEPTH : 1;
   VAL_MOD : 4;
+  WATCH_SLOT : 0;
   WATCH_VERSION : 0;
   -- Fail when R holds a slot with a credit in hand and the queue empty
   CHECK_RATE : true;
@@ -16,7 +19,9 @@ type
   beat_t : 0 .. MAX_BEATS - 1;
   pos_t : 0 .. MAX_BEATS;
   bank_t : 0 .. NUM_BANKS - 1;
+  slot_t : 0 .. NUM_SLOTS - 1;
   version_t : 0 .. 1;
+  row_t : 0 .. NUM_SLOTS * 4 - 1;
   val_t : 0 .. VAL_MOD - 1;
   wq_count_t : 0 .. WQ_DEPTH;
   wq_index_t : 0 .. WQ_DEPTH - 1;
@@ -29,6 +34,7 @@ type
   op_rec : record
     act : act_t;
     result : boolean;
+    slot : slot_t;
     version : version_t;
     tag : boolean;
   end;
@@ -38,6 +44,7 @@ type
     act : act_t;
     header : boolean;
     beat : beat_t;
+    slot : slot_t;
     version : version_t;
     output : boolean;
     tag : boolean;
@@ -46,6 +53,7 @@ type
 
   wq_rec : record
     beat : beat_t;
+    slot : slot_t;
     version : version_t;
     data : val_t;
   end;
@@ -88,14 +96,33 @@ begin
   return s.valid & !s.header & (s.act = ACT_ADD | s.act = ACT_RESEND);
 end;
 
-function bank_of(b : beat_t) : bank_t;
+-- Bank and row of beat b of a slot version, as the RTL maps them
+function bank_of(s : slot_t; b : beat_t) : bank_t;
 begin
-  return b % NUM_BANKS;
+  return (s + b) % NUM_BANKS;
 end;
 
-function watched(b : beat_t; v : version_t) : boolean;
+function row_of(s : slot_t; v : version_t; b : beat_t) : row_t;
 begin
-  return b = watch_beat & v = WATCH_VERSION;
+  return (s * 2 + v) * 2 + b / NUM_BANKS;
+end;
+
+-- Same bank and row, the only test that the rules of the design make
+function same_place(s1 : slot_t; v1 : version_t; b1 : beat_t; s2 : slot_t; v2 : version_t; b2 : beat_t) : boolean;
+begin
+  return bank_of(s1, b1) = bank_of(s2, b2) & row_of(s1, v1, b1) = row_of(s2, v2, b2);
+end;
+
+-- The watched beat itself, whose value the checks follow
+function watched(s : slot_t; v : version_t; b : beat_t) : boolean;
+begin
+  return s = WATCH_SLOT & v = WATCH_VERSION & b = watch_beat;
+end;
+
+-- The bank word that holds the watched beat
+function at_watch(s : slot_t; v : version_t; b : beat_t) : boolean;
+begin
+  return same_place(s, v, b, WATCH_SLOT, WATCH_VERSION, watch_beat);
 end;
 
 function drained() : boolean;
@@ -112,7 +139,7 @@ end;
 -- Check the order of the writes that land on the watched row
 procedure land(e : wq_rec);
 begin
-  if watched(e.beat, e.version) then
+  if at_watch(e.slot, e.version, e.beat) then
     assert e.data = (bank_data + 1) % VAL_MOD "writes to one row land out of order or twice";
     bank_data := e.data;
   endif;
@@ -141,7 +168,8 @@ begin
 end;
 
 -- Every payload length and watched beat is a start state. The two versions
--- are symmetric, so the watched row is always in version 0.
+-- are symmetric, and so are the slots once the banks are renamed, so the
+-- watched row is always in version 0 of slot 0.
 ruleset p : beats_t; b : beat_t do
 startstate "reset"
 begin
@@ -165,14 +193,16 @@ begin
 end;
 endruleset;
 
--- Slot table pushes a decided op
-ruleset a : act_t; r : boolean; v : version_t do
+-- Slot table pushes a decided op. Only the watched slot takes both
+-- versions, to keep the state count down.
+ruleset a : act_t; r : boolean; s : slot_t; v : version_t do
   rule "op arrives"
-    opq_count < OPQ_DEPTH & (r -> (a = ACT_STORE | a = ACT_ADD))
+    opq_count < OPQ_DEPTH & (r -> (a = ACT_STORE | a = ACT_ADD)) & (s != WATCH_SLOT -> v = WATCH_VERSION)
   ==>
   begin
     opq[opq_count].act := a;
     opq[opq_count].result := r;
+    opq[opq_count].slot := s;
     opq[opq_count].version := v;
     if outputs(opq[opq_count]) then
       opq[opq_count].tag := arrive_tag;
@@ -231,7 +261,7 @@ begin
 
   for i : wq_index_t do
     if i < wq_count & writes(w_stage) then
-      if bank_of(wq[i].beat) = bank_of(w_stage.beat) then qbank := true; endif;
+      if bank_of(wq[i].slot, wq[i].beat) = bank_of(w_stage.slot, w_stage.beat) then qbank := true; endif;
     endif;
   endfor;
 
@@ -240,6 +270,7 @@ begin
     op := opq[0];
     slot.valid := op.act != ACT_DROP;
     slot.act := op.act;
+    slot.slot := op.slot;
     slot.version := op.version;
     slot.output := outputs(op);
     slot.header := slot.output & pos = 0;
@@ -254,12 +285,15 @@ begin
     endif;
 
     -- Skip the bank read of a row that X or W is writing
-    skip := writes(x_stage) & reads(slot) & x_stage.beat = slot.beat & x_stage.version = slot.version;
-    skip_w := writes(w_stage) & reads(slot) & w_stage.beat = slot.beat & w_stage.version = slot.version;
+    skip := writes(x_stage) & reads(slot)
+          & same_place(x_stage.slot, x_stage.version, x_stage.beat, slot.slot, slot.version, slot.beat);
+    skip_w := writes(w_stage) & reads(slot)
+            & same_place(w_stage.slot, w_stage.version, w_stage.beat, slot.slot, slot.version, slot.beat);
     bank_read := reads(slot) & !skip & !skip_w;
     issue := (!slot.output | credits > 0)
-           & !(bank_read & wq_count = WQ_DEPTH & writes(w_stage) & bank_of(wq[0].beat) = bank_of(slot.beat)
-               & (qbank | bank_of(w_stage.beat) = bank_of(slot.beat)));
+           & !(bank_read & wq_count = WQ_DEPTH & writes(w_stage)
+               & bank_of(wq[0].slot, wq[0].beat) = bank_of(slot.slot, slot.beat)
+               & (qbank | bank_of(w_stage.slot, w_stage.beat) = bank_of(slot.slot, slot.beat)));
     if CHECK_RATE & !issue & (!slot.output | credits > 0) & wq_count = 0 then
       error "R holds a slot with a credit although the write queue is empty";
     endif;
@@ -270,8 +304,8 @@ begin
     if issue then
       if bank_read then
         read_valid := true;
-        read_bank := bank_of(slot.beat);
-        if watched(slot.beat, slot.version) then
+        read_bank := bank_of(slot.slot, slot.beat);
+        if at_watch(slot.slot, slot.version, slot.beat) then
           slot.data := bank_data;
         endif;
       endif;
@@ -299,17 +333,19 @@ begin
   -- X: operand from W, the queue youngest first, else the bank
   if x_stage.valid then
     next_w := x_stage;
-    if !x_stage.header & watched(x_stage.beat, x_stage.version) then
+    if !x_stage.header & watched(x_stage.slot, x_stage.version, x_stage.beat) then
       if reads(x_stage) then
         if !isundefined(x_stage.data) then
           operand := x_stage.data;
         endif;
         for i : wq_index_t do
-          if i < wq_count & wq[i].beat = x_stage.beat & wq[i].version = x_stage.version then
+          if i < wq_count
+             & same_place(wq[i].slot, wq[i].version, wq[i].beat, x_stage.slot, x_stage.version, x_stage.beat) then
             operand := wq[i].data;
           endif;
         endfor;
-        if writes(w_stage) & w_stage.beat = x_stage.beat & w_stage.version = x_stage.version then
+        if writes(w_stage)
+           & same_place(w_stage.slot, w_stage.version, w_stage.beat, x_stage.slot, x_stage.version, x_stage.beat) then
           operand := w_stage.data;
         endif;
         assert operand = golden "operand at X is not the newest value of its row";
@@ -332,10 +368,10 @@ begin
   endif;
 
   -- Queue head writes its bank unless R reads that bank
-  drain := wq_count > 0 & !(read_valid & read_bank = bank_of(wq[0].beat));
+  drain := wq_count > 0 & !(read_valid & read_bank = bank_of(wq[0].slot, wq[0].beat));
   undefine drain_bank;
   if drain then
-    drain_bank := bank_of(wq[0].beat);
+    drain_bank := bank_of(wq[0].slot, wq[0].beat);
     land(wq[0]);
     for i : wq_index_t do
       if i + 1 < wq_count then
@@ -353,13 +389,14 @@ begin
     if writes(w_stage) then
       undefine entry;
       entry.beat := w_stage.beat;
+      entry.slot := w_stage.slot;
       entry.version := w_stage.version;
-      if watched(w_stage.beat, w_stage.version) then
+      if watched(w_stage.slot, w_stage.version, w_stage.beat) then
         entry.data := w_stage.data;
       endif;
-      if !qbank & !hold_w & !(read_valid & read_bank = bank_of(w_stage.beat)) then
+      if !qbank & !hold_w & !(read_valid & read_bank = bank_of(w_stage.slot, w_stage.beat)) then
         -- Each bank is single-ported
-        assert !(drain & drain_bank = bank_of(w_stage.beat)) "two writes to one bank in one cycle";
+        assert !(drain & drain_bank = bank_of(w_stage.slot, w_stage.beat)) "two writes to one bank in one cycle";
         land(entry);
         if drain then
           wq_count := wq_count - 1;
