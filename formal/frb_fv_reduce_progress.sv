@@ -7,7 +7,7 @@ module frb_fv_reduce_progress
     parameter int ISSUE_WAIT = 2,
     // Most cycles that a descriptor waits while the op FIFO drains
     parameter int TAKE_WAIT = 1,
-    parameter int FV_SLOT_W = 1,
+    parameter int FV_SLOT_W = 2,
     localparam int OUT_W = $clog2(OUT_FIFO_DEPTH + 1),
     localparam int WAIT_W = 4
 ) (

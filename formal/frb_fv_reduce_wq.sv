@@ -5,7 +5,7 @@ module frb_fv_reduce_wq
 #(
     // Low bits of the watched row that are compared, and slots in use
     parameter int FV_DATA_W = 2,
-    parameter int FV_SLOT_W = 1,
+    parameter int FV_SLOT_W = 2,
     localparam int OUT_W = $clog2(OUT_FIFO_DEPTH + 1),
     localparam int OWED_DEPTH = WQ_DEPTH + 1,
     localparam int OWED_W = $clog2(OWED_DEPTH + 1)

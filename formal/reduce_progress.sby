@@ -1,7 +1,7 @@
 # Accumulator: the first slot of the head op, with a credit when it sends,
 # is held at most 2 cycles. Slot table: a descriptor waits at most 1 cycle
 # while the op FIFO drains (the accumulator takes every op it is offered).
-# Package sizes, with the accumulator's ops on slots 0 and 1 only; the bank
+# Package sizes, with the accumulator's ops on slots 0 to 3 only; the bank
 # and register-file models keep one symbolic row. Both bounds are tight:
 # a bound one lower fails.
 # Checker assertions: a_first_slot_wait, a_desc_take_wait

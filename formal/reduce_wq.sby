@@ -2,7 +2,8 @@
 # cycle, each owed beat of a row written once and in order, the newest value
 # of a row at X, and an egress push only with a free entry
 # Package sizes (4 banks, a 2-entry queue, P from 1 to 8), with ops on slots
-# 0 and 1 only, so that 8 rows a bank stay in use and rows collide often.
+# 0 to 3 only. Their beats 0 lie in all four banks, and 16 rows a bank stay
+# in use, so rows collide often.
 # Each bank model keeps one symbolic row and one bank row is watched. Only
 # data bits 1:0 of that row are compared, and the lane ALU output is cut
 # free, because the proof is about where the data goes, not its value.
