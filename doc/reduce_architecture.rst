@@ -183,8 +183,12 @@ Accumulator
 ===========
 
 The chunk data is 64 slots x 2 versions x 8 beats of 256 bits (32 KiB) in
-four single-port 256 x 256 banks (``fakeram7_256x256``). Beat b of a slot
-version lies in bank ``b mod 4``, at row ``{slot, version, b / 4}``.
+four single-port 256 x 256 banks (``fakeram7_256x256``). Beat b of engine
+slot s (``slot_index``) lies in bank ``(s + b) mod 4``, at row ``{s, version,
+b / 4}`` (``bank_of`` and ``bank_row`` in ``frb_reduce_pkg``). The slot
+number turns the bank sequence, so parts on neighbouring slots start on
+different banks. A bank and a row together name exactly one beat: the row
+gives the slot, the version and b / 4, and the bank then gives b mod 4.
 
 Pipeline
 --------
@@ -218,18 +222,22 @@ W writes its bank directly unless R reads that bank in the same cycle or a
 queued beat waits for that bank. Otherwise the beat enters the queue. The
 oldest queue entry writes its bank in any cycle in which R does not read that
 bank, and a full queue takes W's push in the cycle in which its oldest entry
-writes. Two writes to one row always meet in one bank, so they land in order,
-and the bypass always finds the newest value of a row that is not yet in its
+writes. Two writes of one beat always go to one bank, so they land in order,
+and the bypass always finds the newest value of a beat that is not yet in its
 bank. The queue has two entries. R holds a slot that reads a bank only when
 the queue is full, W pushes and the read falls in the bank of the oldest
-entry, the one case in which the queue could not take the push. A beat whose
-row X or W is about to write skips its bank read, so a stream of parts on one
-slot version does not fight its own writes for the bank. When X holds the
-write, W supplies the operand in the next cycle. When W holds it, W's beat
-enters the queue even if its bank is free, so that the queue supplies it. R
-also works out the operand's source (W, a queue entry or a bank) for the beat
-it issues and registers it, so the multiplexer in X starts from flops. Slots that read no bank (a header, a beat
-of ``ACT_STORE``, a drop) are never held back by the queue.
+entry, the one case in which the queue could not take the push. This hold is
+exact for any contents of the queue. Parts on different slots start on
+different banks, so the queue can hold beats of two banks, and then a beat of
+the younger entry's bank in W must also hold a read of the oldest entry's
+bank. A beat whose bank and row X or W is about to write skips its bank read,
+so a stream of parts on one slot version does not fight its own writes for the
+bank. When X holds the write, W supplies the operand in the next cycle. When W
+holds it, W's beat enters the queue even if its bank is free, so that the
+queue supplies it. R also works out the operand's source (W, a queue entry or
+a bank) for the beat it issues and registers it, so the multiplexer in X
+starts from flops. Slots that read no bank (a header, a beat of ``ACT_STORE``,
+a drop) are never held back by the queue.
 
 Reads never wait and the macros' read data is used in the cycle after the
 read only, so no stalled read needs to be captured. The stall of the plan is
@@ -242,7 +250,8 @@ falls.
 Bank budget
 -----------
 
-A contribution of P beats takes P + 1 input cycles. For P up to 4 each bank
+A contribution of P beats takes P + 1 input cycles. The beats of one part
+step through the four banks from bank ``s mod 4``, so for P up to 4 each bank
 serves at most one read and one write a packet, and for P from 5 to 8 at
 most two of each. Within one op, the write of beat b (two cycles after its
 read) and the read of beat b + 2 fall in different banks. Once an entry
@@ -253,13 +262,16 @@ two, and the slot that R may lose there is covered by the cycle that every
 packet spends on its header at the input. The banks therefore never limit the
 rate at one beat a cycle.
 
-P = 1 is the tight case. Every beat then lies in bank 0, so a part without
-output that combines (``ACT_ADD``) needs the bank twice for one slot, and such
-parts on different rows back to back take two cycles each, and now and then
-three when the write queue is full. The input brings a P = 1 packet every two
-cycles, so the rate at the ports holds while ``out_tready`` is high. A backlog
-of such parts that built up while the output was stalled drains only as fast
-as the input leaves room.
+P = 1 is the tight case. A part without output that combines (``ACT_ADD``)
+then reads and writes bank ``s mod 4`` two cycles apart. A run of such parts
+on slots s, s + 1, s + 2 and so on finds the bank of each write free of reads
+and issues one part a cycle. Parts on different rows of one bank (the two
+versions of a slot, or slots whose numbers differ by a multiple of four) back
+to back need that bank for a read and a write each, so they take at least two
+cycles each. The input brings a P = 1 packet every two cycles, so the rate at
+the ports holds while ``out_tready`` is high. A backlog of such parts that
+built up while the output was stalled drains only as fast as the input leaves
+room.
 
 Lane ALU
 --------
