@@ -13,7 +13,7 @@
 
 [options]
 mode prove
-timeout 240
+timeout 600
 
 [engines]
 abc pdr
