@@ -557,9 +557,9 @@ named below is in ``dv/reduce`` or ``dv/unit/reduce_accum`` and is run by
      - ``reduce_perf_n1`` and ``reduce_perf_n32``: ``in_tready`` never low
        at every P with N = 1 and with back-to-back parts on one slot
        version. ``reduce_accum_rate`` measures the slot count of streams
-       at every P and fails at P = 1, where every beat lies in one bank
-       (README, Known issues). The accumulator model checks that R never
-       holds a slot with the queue empty.
+       at every P, P = 1 included since the bank map turns by the slot
+       index (row M2). The accumulator model checks that R never holds a
+       slot with the queue empty.
    * - D2
      - The packet buffer and the slot table must be read and written in one
        cycle, and every ``fakeram7`` macro has one port, so the two RAMs
@@ -605,3 +605,82 @@ named below is in ``dv/reduce`` or ``dv/unit/reduce_accum`` and is run by
        beat waiting in the write queue keeps its job busy.
      - ``reduce_r2_busy_overlap``; the registers' checker asserts that the
        in-flight counts never underflow.
+
+Bank map change
+---------------
+
+At P = 1 every beat of the first plan lay in bank 0, so parts on different
+slots back to back needed one single-port bank for a read and a write each,
+and a backlog built behind a stalled output drained no faster than the input
+refilled it. The map was changed so that beat b of slot s lies in bank
+(s + b) mod 4, at the same row. The change was given, with the requirements,
+the plan and the two engine documents, to a reviewer who had no part in it
+and who worked the write queue, bypass and skip-read rules with ops on
+slots s, s + 1, s + 2, s + 4 and s + 8 at P = 1, 2, 3, 4, 5 and 8, the bank
+budget a packet, the rate, the CLEAR walker and reset. The reviewer found
+that (bank, row) still names one beat of one slot version, that the writes
+to one row stay in order, and that the budget of two accesses a bank a
+packet for P up to 4, and four for P from 5 to 8, still holds. The three
+faults found are M1 to M3. M4 was found by the new top-level drain test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 27 25
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - M1
+     - One job with P = 1. Slots 0, 4, 8, 12, 1, 5, 9 and 16 each hold a
+       partial chunk, and a part to each waits behind a stalled output. When
+       the output is released, the full write queue holds a beat of bank 0
+       and a beat of bank 1, which the argument for waiving deliberate test
+       bug 59 said could not happen. The design holds R for a cycle and is
+       correct, but a hold that required both conditions would overflow the
+       queue and lose a write, and no test made the queue hold two banks.
+     - medium
+     - No change to the design. The waiver of test bug 59 is withdrawn, and
+       the accumulator model runs ops on slots whose bank sequences differ.
+     - ``reduce_accum_two_bank_queue``: the case at four bank alignments and
+       both versions, checking the release spacing and every beat. It fails
+       on a copy of the RTL with the weakened hold, through the write
+       queue's overflow assertion and data mismatches.
+   * - M2
+     - P = 1 parts on slots equal modulo 4, each on its own row (slots 33,
+       37, 41 and 45 in turn), still need one read and one write of a
+       single-port bank each, so a backlog of them drains at about 0.6
+       slots a cycle, as with the first plan's map.
+     - medium
+     - None in the map. Only a bank arrangement that lets a read and a
+       write meet would lift it. The limit is listed in the README's known
+       issues with its figure.
+     - ``reduce_accum_rate``: the stream is measured and printed, and its
+       figure is not judged. Parts on two slots of one bank strictly in
+       turn run at one slot a cycle, because each rereads the row that W
+       holds.
+   * - M3
+     - The claim that parts on consecutive slots never meet in a bank is
+       false at the boundary between two parts when P = 3 or 7, and behind a
+       RESULT header when P = 2 or 6.
+     - low
+     - The write queue absorbs these meets at one slot a cycle. The claim is
+       corrected in *Fribourg-LLC reduction engine architecture*, section
+       Accumulator.
+     - ``reduce_accum_rate``: consecutive-slot streams at P = 2, 3, 6 and 7,
+       with and without RESULT headers, each judged at one slot a cycle.
+   * - M4
+     - A backlog of P = 1 parts on consecutive slots, built behind a stalled
+       output, drained at about 1.5 cycles a part at the ports although the
+       accumulator alone takes one slot a cycle. The slot table counts its
+       S1 op against the two-entry op FIFO before the FIFO holds it, so the
+       table took two descriptors in three cycles.
+     - medium
+     - The op FIFO has four entries, which lets the slot table take a
+       descriptor every cycle.
+     - ``reduce_backlog_drain``: 512 parts of eight workers on consecutive
+       slots, a full packet buffer behind the stalled output, then the
+       release. ``in_tready`` must be low for at most 10 cycles after it and
+       the RESULT latency must be back within 10 cycles once the backlog is
+       gone. On the two-entry FIFO it was back only after about 227 cycles.
