@@ -171,8 +171,12 @@ engine interface*, section Slot protocol, and gives ``act``:
    * - ``ACT_DROP``
      - Nothing but the release of the packet's buffer rows.
 
-S0 starts a read only when the op FIFO (two entries) has room for every op
-that S0 and S1 hold, so S1 never waits and no RAM read is lost.
+S0 starts a read only when the op FIFO (four entries) has room for every op
+that S0 and S1 hold, so S1 never waits and no RAM read is lost. Because the
+op in S1 is counted a cycle before it reaches the FIFO, the FIFO needs three
+entries or more for S0 to take a descriptor every cycle while the
+accumulator takes one-slot ops. With two it took two descriptors in three
+cycles, and a backlog of P = 1 parts drained at that rate.
 
 The CLEAR walker writes zero to one slot a cycle, in cycles when S1 does not
 write, from ``BASE`` to ``BASE + COUNT - 1`` of the job it was given. It runs
@@ -332,7 +336,7 @@ Flops
      - Skid buffer 2 x 260, descriptor FIFO 32 x 20, pointers
    * - Slot table
      - 250
-     - Bypass word and S0 and S1 descriptors, op FIFO 2 x 40
+     - Bypass word and S0 and S1 descriptors, op FIFO 4 x 38
    * - Accumulator
      - 900
      - W register, write queue 2 x 270, sequencer
