@@ -266,14 +266,21 @@ two, and the slot that R may lose there is covered by the cycle that every
 packet spends on its header at the input. The banks therefore never limit the
 rate at one beat a cycle.
 
+Parts on neighbouring slots can still meet in a bank where one part ends and
+the next begins: at P = 3 or 7 the write of the first part's second-last beat
+falls in the bank of the next part's first read, and behind a RESULT header
+the same happens at P = 2 or 6. The write queue takes these beats without a
+lost slot.
+
 P = 1 is the tight case. A part without output that combines (``ACT_ADD``)
 then reads and writes bank ``s mod 4`` two cycles apart. A run of such parts
 on slots s, s + 1, s + 2 and so on finds the bank of each write free of reads
 and issues one part a cycle. Parts on different rows of one bank (the two
 versions of a slot, or slots whose numbers differ by a multiple of four) back
-to back need that bank for a read and a write each, so they take at least two
-cycles each. The input brings a P = 1 packet every two cycles, so the rate at
-the ports holds while ``out_tready`` is high. A backlog of such parts that
+to back need that bank for a read and a write each, so they take about two
+cycles each, and a backlog of them on four slots of one bank drains at about
+0.6 slots a cycle. The input brings a P = 1 packet every two cycles, so the
+rate at the ports holds while ``out_tready`` is high. A backlog of such parts that
 built up while the output was stalled drains only as fast as the input leaves
 room.
 
