@@ -61,7 +61,7 @@ pnr-check:
 	pnr/check_signoff.py $(PNR_REPORTS) $(PNR_LOGS) $(PNR_DIR)/runtime.txt
 
 pnr-eq:
-	tools/eqcheck_slice.sh $(PNR_DIR)/synth $(PNR_EQ_NETLIST) $(PNR_DIR)/eq $(LAYOUT_SETS) $(PNR_EQ_WALL_S)
+	tools/eqcheck_block.sh frb_slice $(PNR_DIR)/synth $(PNR_EQ_NETLIST) $(PNR_DIR)/eq $(PNR_EQ_WALL_S) SETS=$(LAYOUT_SETS)
 
 # Layout of the whole reduction engine, on laypnr in the stock flow
 # Its port delays are on the real clock, so it needs no alignment hook.
@@ -96,4 +96,4 @@ pnr-reduce-check:
 	pnr/check_signoff.py $(PNR_REDUCE_REPORTS) $(PNR_REDUCE_LOGS) $(PNR_REDUCE_DIR)/runtime.txt
 
 pnr-reduce-eq:
-	tools/eqcheck_reduce.sh $(PNR_REDUCE_DIR)/synth $(PNR_REDUCE_EQ_NETLIST) $(PNR_REDUCE_DIR)/eq $(PNR_EQ_WALL_S)
+	tools/eqcheck_block.sh frb_reduce $(PNR_REDUCE_DIR)/synth $(PNR_REDUCE_EQ_NETLIST) $(PNR_REDUCE_DIR)/eq $(PNR_EQ_WALL_S)
