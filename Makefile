@@ -29,7 +29,7 @@ include tools/flow.mk
 
 RUN_TESTS := dv/run_tests.sh --out $(BUILD)/test --jobs $(JOBS)
 
-.PHONY: all lint lint-lists test test-verilator elab synth synth-cache synth-reduce gls gls-reduce mutants coverage model clean tools-check tool-versions formal
+.PHONY: all lint lint-lists test test-verilator elab synth synth-cache synth-reduce gls gls-reduce mutants coverage model clean tools-check tool-versions formal formal-proof
 
 all: lint test elab
 
@@ -120,31 +120,44 @@ tools-check:
 	@echo "every tool is on PATH"
 
 # Every proof must pass; a failure, time-out, error or undecided result fails
+# The proofs run side by side, each writing its verdict next to its log
 formal:
 	@[ -n "$(FORMAL_PROOFS)" ] || { echo "formal: no proofs in formal/"; exit 1; }
 	@for tool in $(FORMAL_TOOLS); do \
 	  command -v $$tool >/dev/null || { echo "formal: $$tool is not on PATH"; exit 1; }; \
 	done
 	@mkdir -p $(BUILD)/formal
+	@rm -f $(BUILD)/formal/*.verdict
+	@printf '%s\n' $(FORMAL_PROOFS) | xargs -P $(JOBS) -I{} $(MAKE) --no-print-directory formal-proof PROOF={}
 	@failed=0; \
 	for proof in $(FORMAL_PROOFS); do \
-	  name=$$(basename $$proof .sby); \
-	  log=$(abspath $(BUILD))/formal/$$name.log; \
-	  rm -rf $(BUILD)/formal/$$name; \
-	  (cd formal && sby -f -d $(abspath $(BUILD))/formal/$$name $$name.sby) >$$log 2>&1; rc=$$?; \
-	  if [ $$rc -eq 0 ] && grep -q 'DONE (PASS, rc=0)' $$log; then \
-	    depth=$$(sed -n 's/^depth[[:space:]]*\([0-9]*\).*/\1/p' $$proof); \
-	    kind=proved; \
-	    grep -q '^mode bmc' $$proof && kind="passed, bounded to $$depth cycles"; \
-	    echo "formal: $$name $$kind ($$(sed -n 's/.*Elapsed clock time.*(\([0-9]*\)).*/\1/p' $$log) s)"; \
-	  else \
-	    status=$$(grep -o 'DONE ([A-Z]*' $$log | tail -1 | cut -c7-); \
-	    echo "formal: $$name FAILED: $${status:-no result}, see $$log"; \
+	  verdict=$(BUILD)/formal/$$(basename $$proof .sby).verdict; \
+	  if [ ! -f $$verdict ]; then \
+	    echo "formal: $$proof FAILED: no verdict"; failed=1; \
+	  elif ! grep -q '^pass$$' $$verdict; then \
 	    failed=1; \
 	  fi; \
 	done; \
 	[ $$failed -eq 0 ] && echo "formal passed"; \
 	exit $$failed
+
+# Run one proof and record its verdict
+formal-proof:
+	@name=$$(basename $(PROOF) .sby); \
+	log=$(abspath $(BUILD))/formal/$$name.log; \
+	rm -rf $(BUILD)/formal/$$name; \
+	(cd formal && sby -f -d $(abspath $(BUILD))/formal/$$name $$name.sby) >$$log 2>&1; rc=$$?; \
+	if [ $$rc -eq 0 ] && grep -q 'DONE (PASS, rc=0)' $$log; then \
+	  depth=$$(sed -n 's/^depth[[:space:]]*\([0-9]*\).*/\1/p' $(PROOF)); \
+	  kind=proved; \
+	  grep -q '^mode bmc' $(PROOF) && kind="passed, bounded to $$depth cycles"; \
+	  echo "formal: $$name $$kind ($$(sed -n 's/.*Elapsed clock time.*(\([0-9]*\)).*/\1/p' $$log) s)"; \
+	  echo pass > $(BUILD)/formal/$$name.verdict; \
+	else \
+	  status=$$(grep -o 'DONE ([A-Z]*' $$log | tail -1 | cut -c7-); \
+	  echo "formal: $$name FAILED: $${status:-no result}, see $$log"; \
+	  echo fail > $(BUILD)/formal/$$name.verdict; \
+	fi
 
 mutants:
 	dv/mutants/run_mutants.sh --sim $(SIM_RUN) --jobs $(JOBS) --out $(BUILD)/mutants
