@@ -438,7 +438,7 @@ bank 1 for every ADD, so they cannot run at one slot a cycle. That stream
      - ``make test``
    * - Accumulator rate, every judged stream (``reduce_accum_rate``)
      - one slot a cycle
-     - 1.000 in all 25 streams, 125 slots in 125 cycles for the P = 1
+     - 1.000 in all 27 streams, 125 slots in 125 cycles for the P = 1
        random stream, 144 in 144 for P = 1 on two slots of one bank in turn
      - ``make test``
    * - Accumulator rate on consecutive slots, N = 8 (``reduce_accum_rate``)
