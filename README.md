@@ -7,14 +7,14 @@ splits its ways into eight run-time partitions, stashes sampled packet
 headers from a stream into a ring of cache lines, and runs clean, invalidate
 and zero commands by partition or address range.
 
-This is release 1.0 of the block. It contains every feature below, and
-section Release 1.0 says how it was signed off and which checks were not run
-or did not pass.
-
 The repository also holds the first companion block of the cache, an
 in-network reduction engine that is used on its own (section Reduction
-engine). It shares only the generic FIFO and RAM wrappers with the cache. It
-is built and tested at its own top, and its sign-off is not finished.
+engine). It shares only the generic FIFO and RAM wrappers with the cache.
+
+This is release 1.1. It contains both blocks with every feature below.
+Section Release 1.1 says how the reduction engine was signed off, section
+Release 1.0 how the cache was, and both say which checks were not run or did
+not pass. The cache's RTL is the same as in release 1.0.
 
 ```
  s0_axi ─► ingress 0 ─ tracker 0 ─┐              ┌─ slice 0 ─┐
@@ -65,16 +65,52 @@ make lint elab mutants formal coverage test
 | `make lint` | Verilator `-Wall` and slang on the full-size block, on the 64-set layout size and on the reduction engine |
 | `make test` | Every self-checking test in `dv/*/tests.txt` and `dv/unit/*/tests.txt`, in the simulator and then in Verilator, with assertions on and a random start state; tests in `dv/known_failures.txt` are reported as expected failures |
 | `make elab` | Synthesis reads the whole design, and the reduction engine, and fails on a latch, a combinational loop, or an undriven or multiply driven net |
-| `make formal` | SymbiYosys proofs of `formal/*.sby` at small sizes. Seven are full proofs (FIFO order, write-back buffer order and ownership, maintenance completion order and start bound, walker drain, one coalescing-buffer entry a line, one MSHR a line, the op pool's issue wait bound) and four are bounded checks, each with its depth (no array read of a line that a dirty buffer entry holds, the order tracker's per-ID read order, MSHR replay order, op pool order). Three more are full proofs of the reduction engine (the accumulator's write queue and bypasses, the slot table's decision and bypass, and the wait bounds of the accumulator's head op and the slot table's input). Any failed, timed-out or undecided proof fails |
+| `make formal` | SymbiYosys proofs of `formal/*.sby` at small sizes. Seven are full proofs (FIFO order, write-back buffer order and ownership, maintenance completion order and start bound, walker drain, one coalescing-buffer entry a line, one MSHR a line, the op pool's issue wait bound) and four are bounded checks, each with its depth (no array read of a line that a dirty buffer entry holds, the order tracker's per-ID read order, MSHR replay order, op pool order). Three more are full proofs of the reduction engine (the accumulator's write queue and bypasses, the slot table's decision and bypass, and the wait bounds of the accumulator's head op and the slot table's input). The proofs run side by side, up to `JOBS` at once. Any failed, timed-out or undecided proof fails |
 | `make mutants` | Runs the deliberate test bugs of `dv/mutants/mutants.tsv`, each on a copy of `rtl/`, against its test. Each block may have two surviving rows waived, with the reasons in `dv/mutants/waivers.txt` |
 | `make coverage` | Runs every test of `make test` in Verilator with line, branch and user coverage and every flop started at zero, then reports, for each block, the covered points of each file in `rtl/` and `rtl/reduce/` and the hits of every cover point of the checkers in `rtl/chk/` and `rtl/reduce/chk/` (in `build/coverage/`). It fails when a block is below 90% line or branch coverage, and when a cover point of *Fribourg-LLC test plan* or *Fribourg-LLC reduction engine test plan*, section Cover points, is missed or missing. Exclusions and their reasons are in `dv/coverage_waivers.txt` |
 | `make synth` | Full-size synthesis to ASAP7 with the SRAM macros: flops per slice and per block, worst paths (in `build/synth/`), then the reduction engine's synthesis (`make synth-reduce`, in `build/synth/reduce/`) |
 | `make gls` | Runs the tests of `dv/top/tests_gls.txt` on the netlist of `make synth`, from unknown start values, with the macro models and the PDK's cell models and no delays, and checks that the control outputs are known from reset on (in `build/gls/`). It synthesizes first when the netlist is missing or older than its inputs |
+| `make gls-reduce` | The same for the reduction engine: the tests of `dv/reduce/tests_gls.txt` on the netlist of `make synth-reduce` (in `build/gls/reduce/`) |
 | `make pnr` | Layout of one slice at 64 KiB: synthesis, place and route at both corners, the sign-off check and the equivalence check of the routed netlist (in `build/pnr/`; not part of CI) |
+| `make pnr-reduce` | Layout of the whole reduction engine at full size, with the same steps (in `build/pnr-reduce/`; not part of CI) |
 | `make model` | Model-checks the four Murphi models in `model/`, two of the cache and two of the reduction engine (needs the Debian package `rumur`; not part of CI) |
 
 The tools behind each step and their versions are described in
 `tools/README.rst`.
+
+## Release 1.1
+
+Release 1.1 adds the reduction engine's sign-off. Before it, the
+accumulator's bank map was changed so that P = 1 parts on neighbouring
+slots use different banks, and the slot table's op FIFO was given four
+entries, so that a backlog of such parts drains at one accumulator slot a
+cycle (*Fribourg-LLC design review*, section Bank map change). Each check
+below was run on the RTL of this release. The continuous-integration run
+was made on a fresh clone with an empty HOME, and the later commits change
+only documents.
+
+| Check | Make target | Result |
+|---|---|---|
+| Continuous integration, empty HOME | `.ci/run` | passes: lint, elab, 70 test bugs (68 killed, 2 waived), 14 formal checks, coverage of both blocks and 236 tests in both simulators (470 of 472 runs pass, `top_fill_bandwidth` fails as listed), in 34 min on 8 cores |
+| Synthesis of the engine, flop limit and timing estimate | `make synth-reduce` | passes |
+| Netlist tests of the engine and known outputs from an unknown start | `make gls-reduce` | passes, 22 of 22 tests |
+| Layout of the whole engine, both corners, routing and DRC | `make pnr-reduce` | passes |
+| Equivalence of the routed engine with its RTL | `make pnr-reduce` | proved |
+| Protocol models of the engine | `make model` | passes, both models |
+
+These sign-off checks of the engine were not run or did not pass:
+
+* The routed netlist has not been simulated. The gate-level tests run the
+  synthesized netlist without delays.
+* P = 1 parts on slots equal modulo 4 still drain at about 0.6 slots a cycle
+  (see Known issues). The plan sets no figure for them.
+* The cache's layout, gate-level runs and full-size synthesis were not run
+  again, because its RTL has not changed since release 1.0. The slice's
+  equivalence script is now shared with the engine's layout, and with it the
+  synthesized slice of `make pnr-synth` was proved equal to its RTL
+  (`make pnr-eq` on that netlist). The routed slice was not checked again.
+  The cache's lint, elaboration, tests, coverage, formal proofs and
+  deliberate test bugs are part of the continuous-integration run above.
 
 ## Release 1.0
 
@@ -210,22 +246,54 @@ unit testbenches of the accumulator and the lane ALU in `dv/unit/`.
 |---|---|---|---|
 | Input rate with the output ready, P from 1 to 8, N = 1 and N = 32 back to back on one slot version | one beat a cycle, `in_tready` never low | `in_tready` low in 0 cycles (`reduce_perf_n1`, `reduce_perf_n32`) | `make test` |
 | Result latency, engine idle, last input beat to RESULT header | at most 10 cycles | 7 cycles (`reduce_latency`) | `make test` |
-| Tests passing, simulator and Verilator | every one | 62 of 64 runs of 32 tests; `reduce_accum_rate` fails in both, as listed in `dv/known_failures.txt` | `make test` |
-| Flops outside macros | under 5,000 | 3,929 | `make synth` |
-| Worst setup slack at 400 MHz, slow corner, synthesis layout estimate | not negative | +29.4 ps | `make synth` |
+| Backlog of P = 1 parts of eight workers on consecutive slots, built behind a stalled output, after the release | `in_tready` low at most 10 cycles, then one beat a cycle, and RESULT latency back within 10 cycles once the backlog is gone | 5 cycles low, then 855 beats in 855 cycles; latency within 10 cycles from 51 cycles after the release (`reduce_backlog_drain`) | `make test` |
+| Accumulator rate, every judged stream, P = 1 backlogs on consecutive slots included | one slot a cycle | 1.000 in all 27 judged streams (`reduce_accum_rate`) | `make test` |
+| Accumulator rate, P = 1 parts on slots 33, 37, 41 and 45 in turn (one bank) | none set | 0.603 slots a cycle (`reduce_accum_rate`, printed and not judged) | `make test` |
+| Tests passing, simulator and Verilator | every one | 68 of 68 runs of 34 tests | `make test` |
+| Flops outside macros | under 5,000 | 4,008 | `make synth` |
+| Worst setup slack at 400 MHz, slow corner, synthesis layout estimate | not negative | +14.3 ps | `make synth` |
+| Netlist tests passing, and unknown control outputs in and after reset | every one, none | 22 of 22, none (about 23,600 cells) | `make gls-reduce` |
 | Line and branch coverage of `rtl/reduce/` | at least 90% | 100% of 166 lines, 99.4% of 164 branches (the one branch missed is the write queue's overflow arm, which the hold rule leaves unreachable) | `make coverage` |
 | Cover points of the engine's test plan | every one hit | 32 of 32 hit | `make coverage` |
-| Formal proofs of the engine at small sizes | every one proved, none bounded or undecided | 3 of 3 proved: `reduce_wq`, `reduce_slots` (k-induction, depth 4), `reduce_progress` (a head op waits at most 2 cycles, a descriptor at most 1) | `make formal` |
-| Deliberate test bugs of the engine | every one killed, at most two waived | 28 of 30 killed, 2 survived and waived as equivalent (rows 50 and 59, reasons in `dv/mutants/waivers.txt`) | `make mutants` |
+| Formal proofs of the engine at small sizes | every one proved, none bounded or undecided | 3 of 3 proved: `reduce_wq` (145 s), `reduce_slots` (k-induction, depth 4), `reduce_progress` (a head op waits at most 2 cycles, a descriptor at most 1) | `make formal` |
+| Deliberate test bugs of the engine | every one killed, at most two waived | 29 of 30 killed, 1 survived and waived as equivalent (row 50, reason in `dv/mutants/waivers.txt`) | `make mutants` |
 | Slot protocol model | no error, at most five minutes | 26,827 states, no error, 1 s | `make model` |
-| Accumulator pipeline model | no error, at most five minutes | 5,449,024 states, no error, 110 s | `make model` |
+| Accumulator pipeline model, ops on slots 0 to 2 | no error, at most five minutes | 3,598,928 states, no error, 121 s | `make model` |
 
 The figures of `make test`, `make coverage`, `make mutants` and `make formal`
-come from the continuous-integration run of this version, and those of
-`make synth` and `make model` from runs of the same RTL and models. These
-checks of the engine were not run: layout, the equivalence check of a netlist
-and gate-level simulation. The engine is not
-yet part of a release.
+come from the continuous-integration run of this release, and those of
+`make synth`, `make gls-reduce`, `make pnr-reduce` and `make model` from runs
+of the same RTL and models.
+
+### Layout of the reduction engine
+
+`make pnr-reduce` lays out the whole engine at full size (64 slots, 32 KiB
+of chunk data) with its SRAM and register-file macros. The engine is
+synthesized on its own and taken through the stock OpenROAD-flow-scripts
+flow on the router, from `pnr/reduce/config.mk` and
+`pnr/reduce/frb_reduce.sdc`, at 2,500 ps and at the slow (WC) and fast (BC)
+ASAP7 corners. The sign-off check and the equivalence check are those of the
+slice. Every data port has a late and an early delay (40% of the period
+late, 50 ps early at the inputs and 0 ps at the outputs), given against the
+engine's own clock, because the engine is a block of its own. The reset port
+is not timed, and the SDC file gives the reason. You can run the steps alone
+with `make pnr-reduce-synth`, `make pnr-reduce-flow`, `make pnr-reduce-check`
+and `make pnr-reduce-eq`.
+
+| Measure | Limit or target | Result | Make target |
+|---|---|---|---|
+| Core area | none set | 38,583 µm² (196.6 x 196.3 µm) | `make pnr-reduce` |
+| Utilization of the core by cells and macros | none set | 41.5% (3,776 µm² of cells, 12,253 µm² of macros) | `make pnr-reduce` |
+| Standard cells, without fill, tap and end cells | none set | 30,294 | `make pnr-reduce` |
+| Macros | none set | 12 (4 `fakeram7_256x256`, 6 `fakeregfile_32x46`, 2 `fakeregfile_64x64`) | `make pnr-reduce` |
+| Setup slack, slow corner (WC), worst and total | not negative | +315.6 ps, 0 ps | `make pnr-reduce` |
+| Hold slack, slow corner (WC), worst and total | not negative | +74.0 ps, 0 ps | `make pnr-reduce` |
+| Setup slack, fast corner (BC), worst and total | not negative | +406.2 ps, 0 ps | `make pnr-reduce` |
+| Hold slack, fast corner (BC), worst and total | not negative | +14.6 ps, 0 ps | `make pnr-reduce` |
+| Router DRC violations | none | 0 | `make pnr-reduce` |
+| Unrouted nets | none | 0 of 32,388 signal nets | `make pnr-reduce` |
+| Equivalence of the routed netlist with the RTL | proved | proved | `make pnr-reduce` |
+| Run time of the flow, 4 cores of a shared 8-core machine | none set | 166 s | `make pnr-reduce` |
 
 ## Known issues
 
@@ -245,11 +313,14 @@ yet part of a release.
 - The protocol models leave out partial writes, STASH, ZERO, lane arithmetic, the engines, maintenance by way and more than one set, and the message model has no full-line write (*Fribourg-LLC protocol models*).
 - The slice checkers read internal signals of the units by name in their binds, so renaming such a signal breaks the build. The maintenance checker does not watch bit 8 of `MAINT_END_HI`, and the order-tracker checker watches one visit a slot at a time.
 - The slice testbench alone did not see a planted fill read of a line allocated by a STASH; only the slice checker's `a_no_fill_read` did.
-- Reduction engine: `reduce_accum_rate` fails. At P = 1 every beat lies in bank 0, so parts that add on different rows back to back need the single-port bank twice a slot and take two or three cycles each, where the test expects one. The input brings a P = 1 packet every two cycles, so the rate at the ports holds while the output is ready, but a backlog of such parts built while the output was stalled drains only as fast as the input leaves room.
-- Reduction engine: layout, the equivalence check of a netlist and gate-level simulation have not been run. Timing is known only from the synthesis layout estimate (+29.4 ps). Before wide nets are buffered, synthesis reports -116.5 ps on a path in the registers.
-- Reduction engine: two deliberate test bugs are waived as equivalent (rows 50 and 59, reasons in `dv/mutants/waivers.txt`). Row 59 rests on the write queue holding beats of one bank only, which the accumulator protocol model checks up to P = 8 and `reduce_wq` proves only for ops on two slots.
-- Reduction engine: the formal proofs run at reduced sizes. `reduce_wq` and `reduce_progress` take ops on slots 0 and 1 only, compare two data bits of one watched row and leave the lane ALU's output free. `reduce_slots` uses two jobs with fixed, disjoint configurations and assumes that no descriptor reads the row that the walker clears, which is weaker than the register rule it stands for.
+- `.ci/run` took 34 minutes on 8 cores for this release, above the half hour aimed at. Coverage and the tests each build the testbenches in Verilator and run every test, and together take about 20 minutes of it.
+- Reduction engine: P = 1 parts on slots equal modulo 4, each on its own row, need one read and one write of one single-port bank each, so a backlog of them drains at 0.603 slots a cycle (`reduce_accum_rate`, slots 33, 37, 41 and 45 in turn), against one slot a cycle on neighbouring slots. The same parts on two slots of one bank in random order run at 0.900. Only a bank arrangement that lets a read and a write meet would lift this (*Fribourg-LLC design review*, row M2).
+- Reduction engine: the routed netlist has not been simulated, and the gate-level tests run the synthesized netlist without delays. The synthesis layout estimate leaves +14.3 ps at 400 MHz, and -48.7 ps before wide nets are buffered, on a path in the accumulator from the operand select to the W register. The layout itself meets the clock with +315.6 ps.
+- Reduction engine: the layout times the ports against the engine's own clock, with 50 ps of early input delay, and the router adds about 3,400 hold buffers (about 11% of the cells) to meet it. The real margins depend on the logic beside the engine. The reset port is not timed, so recovery and removal at the engine's flops are not checked. Sign-off relies on the router's DRC count, and no separate layout DRC was run.
+- Reduction engine: one deliberate test bug is waived as equivalent (row 50, reason in `dv/mutants/waivers.txt`). Row 59 was waived before the bank map changed and is now killed by `reduce_accum_two_bank_queue`, the only test that fills the write queue with beats of two banks.
+- Reduction engine: the formal proofs run at reduced sizes. `reduce_wq` and `reduce_progress` take ops on slots 0 to 3 only (so their first beats lie in all four banks), compare two data bits of one watched row and leave the lane ALU's output free. `reduce_slots` uses two jobs with fixed, disjoint configurations and assumes that no descriptor reads the row that the walker clears, which is weaker than the register rule it stands for. `reduce_wq` took 145 to 185 s in the runs made, of its 600 s time limit.
 - Reduction engine: the slot checker's count and one-RESULT-a-chunk assertions cover only rows whose last CLEAR was for the job that uses them, and the accumulator checker's newest-value assertion covers only rows written since reset.
 - Reduction engine: the reference model takes a part with no output packet to leave 10 cycles after the packet ahead of it, a figure the specification does not give, and these delays add up over a stream, so after a long stream the model accepts either value of `BUSY`, the counters and the end of a walk for several thousand cycles. It accepts either answer of a register write while `BUSY` or `CLEARING` may be falling, and `reduce_walk_beside_traffic` bounds a walk under traffic at 10 cycles a slot, its own figure. `reduce_walk_order` relies on a walk of 40 slots still running after three more CLEAR writes, while the specification gives no lower bound for a walk. No test makes a status event and a write of one to its bit meet in one cycle.
 - Reduction engine: the rule that an enable clears `CLEAN` of the overlapping jobs cannot be seen at the ports, because a job can be enabled only while it is clean, and the CLEAR that made it clean has already cleared the overlapping jobs.
-- Reduction engine: the slot protocol model leaves out the CLEAR walk, enable and disable, malformed packets, N = 1 and other slots, and the accumulator model leaves out the packet buffer, the lane arithmetic and slots other than one (*Fribourg-LLC reduction engine protocol models*).
+- Reduction engine: the slot protocol model leaves out the CLEAR walk, enable and disable, malformed packets, N = 1 and other slots, and the accumulator model leaves out the packet buffer, the lane arithmetic, slots beyond 0 to 2 and version 1 of slots 1 and 2 (a model with slots 0 to 3 passed in 354 s, over the five-minute limit) (*Fribourg-LLC reduction engine protocol models*).
+- Reduction engine: no cover point shows a backlog draining at full rate, which only `reduce_backlog_drain` and `reduce_accum_rate` measure. The count of reads that meet a queued write of their bank in `reduce_accum_random_*` is derived from the op stream, not seen in the design, and its floor of 3 is low.
