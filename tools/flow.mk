@@ -47,7 +47,7 @@ pnr:
 
 pnr-synth:
 	@mkdir -p $(PNR_DIR)/synth
-	gatesyn tools/synth_slice.tcl $(PNR_DIR)/synth $(RTL_F) pnr/frb_slice.sdc $(LAYOUT_SETS) 2>&1 | tee $(PNR_DIR)/synth/synth.log
+	gatesyn tools/synth_layout.tcl $(PNR_DIR)/synth $(RTL_F) pnr/frb_slice.sdc frb_slice 12000 SETS=$(LAYOUT_SETS) 2>&1 | tee $(PNR_DIR)/synth/synth.log
 
 pnr-flow: pnr-synth
 	@[ -n "$(FLOW_HOME)" ] || { echo "pnr: FLOW_HOME is not set"; exit 1; }
@@ -82,7 +82,7 @@ pnr-reduce:
 
 pnr-reduce-synth:
 	@mkdir -p $(PNR_REDUCE_DIR)/synth
-	gatesyn tools/synth_reduce_pnr.tcl $(PNR_REDUCE_DIR)/synth $(REDUCE_F) pnr/reduce/frb_reduce.sdc 2>&1 | tee $(PNR_REDUCE_DIR)/synth/synth.log
+	gatesyn tools/synth_layout.tcl $(PNR_REDUCE_DIR)/synth $(REDUCE_F) pnr/reduce/frb_reduce.sdc frb_reduce 5000 2>&1 | tee $(PNR_REDUCE_DIR)/synth/synth.log
 
 pnr-reduce-flow: pnr-reduce-synth
 	@[ -n "$(FLOW_HOME)" ] || { echo "pnr-reduce: FLOW_HOME is not set"; exit 1; }

@@ -1,7 +1,7 @@
-# gatesyn synthesis of frb_reduce for layout
+# gatesyn synthesis of one block for layout
 
-lassign $argv out_dir file_list sdc_file
-set flop_limit 5000
+lassign $argv out_dir file_list sdc_file top flop_limit
+set parameters [lrange $argv 5 end]
 file mkdir $out_dir
 
 source [file join [file dirname [info script]] synth_inputs.tcl]
@@ -17,10 +17,14 @@ set handle [open $out_dir/macros.txt w]
 puts $handle [join $macros "\n"]
 close $handle
 
-# Read libraries, macros last, and the engine
+# Read libraries, macros last, and the block at its layout size
 read_liberty {*}$cell_libs {*}$macro_libs
 set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
-read_rtl -top frb_reduce -ignore_assertions {*}$sources
+set parameter_args {}
+foreach parameter $parameters {
+  lappend parameter_args -parameter $parameter
+}
+read_rtl -top $top -ignore_assertions {*}$parameter_args {*}$sources
 set_design_rules -same_polarity
 read_sdc $sdc_file
 
@@ -28,7 +32,7 @@ read_sdc $sdc_file
 file delete -force $out_dir/stages
 synthesize -stages $out_dir/stages
 report_results
-write_netlist -flat $out_dir/frb_reduce.v
+write_netlist -flat $out_dir/$top.v
 
 # Report timing, cells and memories
 report_checks -path_count 10 -digits 1 > $out_dir/paths.txt
@@ -44,7 +48,7 @@ report_memories > $out_dir/memories.txt
 set flops 0
 set latches 0
 set placed [dict create]
-set handle [open $out_dir/frb_reduce.v]
+set handle [open $out_dir/$top.v]
 while {[gets $handle line] >= 0} {
   if {![regexp {^\s*(\S+)\s+(\S+)\s*\(} $line -> cell instance]} {
     continue
@@ -61,19 +65,19 @@ while {[gets $handle line] >= 0} {
 }
 close $handle
 set handle [open $out_dir/flops.txt w]
-puts $handle "engine flops: $flops (limit $flop_limit)"
+puts $handle "$top flops: $flops (limit $flop_limit)"
 puts $handle "latches: $latches"
 foreach macro [lsort [dict keys $placed]] {
   puts $handle "macro $macro: [dict get $placed $macro]"
 }
 close $handle
-puts "synth_reduce_pnr: $flops flops, $latches latches, macros $placed"
+puts "synth_layout: $top, $flops flops, $latches latches, macros $placed"
 
 set result pass
 if {$flops >= $flop_limit || $latches > 0} {
   set result fail
 }
-puts "synth_reduce_pnr: $result"
+puts "synth_layout: $result"
 if {$result ne "pass"} {
   exit 1
 }
