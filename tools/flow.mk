@@ -12,9 +12,10 @@ MACRO_BOXES := $(addprefix --blackbox ,$(MACROS))
 
 ELAB_CMD = gatesyn lint --top frb_top --rules chip --no-latches $(MACRO_OURS) $(MACRO_BOXES)
 ELAB_REDUCE_CMD = gatesyn lint --top frb_reduce --rules chip --no-latches $(MACRO_OURS) $(MACRO_BOXES)
+ELAB_CC_CMD = gatesyn lint --top frb_cc --rules chip --no-latches $(MACRO_OURS) $(MACRO_BOXES)
 
 SYNTH_CMD = gatesyn tools/synth.tcl
-SYNTH_REDUCE_CMD = gatesyn tools/synth_reduce.tcl
+SYNTH_BLOCK_CMD = gatesyn tools/synth_block.tcl
 
 tool-versions:
 	@gatesyn --version

@@ -20,7 +20,7 @@ done
 
 # Name the design's modules for the random start state
 random_state=(--two-state=random:"$seed")
-for module in $(sed -n 's/^module[[:space:]]\+\([A-Za-z0-9_]\+\).*/\1/p' rtl/*.sv rtl/reduce/*.sv rtl/sim/*.sv 2>/dev/null); do
+for module in $(sed -n 's/^module[[:space:]]\+\([A-Za-z0-9_]\+\).*/\1/p' rtl/*.sv rtl/reduce/*.sv rtl/cc/*.sv rtl/sim/*.sv 2>/dev/null); do
   random_state+=(--two-state-module "$module")
 done
 

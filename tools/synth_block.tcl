@@ -1,7 +1,6 @@
-# gatesyn synthesis of frb_reduce to ASAP7
+# gatesyn synthesis of one companion engine to ASAP7
 
-lassign $argv out_dir file_list sdc_file
-set flop_limit 5000
+lassign $argv out_dir file_list sdc_file top flop_limit
 
 source [file join [file dirname [info script]] synth_inputs.tcl]
 
@@ -10,15 +9,15 @@ puts "synth: macros [lsort $macros]"
 # Read libraries, macros last, and the design
 read_liberty {*}$cell_libs {*}$macro_libs
 set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
-read_rtl -top frb_reduce -ignore_assertions {*}$sources
+read_rtl -top $top -ignore_assertions {*}$sources
 set_design_rules -same_polarity
 read_sdc $sdc_file
 
 # Build the netlist
 synthesize
 report_results
-write_netlist $out_dir/frb_reduce.v
-write_netlist -flat $out_dir/frb_reduce_flat.v
+write_netlist $out_dir/$top.v
+write_netlist -flat $out_dir/${top}_flat.v
 
 # Report timing: the layout estimate counts buffers on wide nets, the ideal-clock report does not
 report_checks -path_count 10 -digits 1 > $out_dir/paths.txt
@@ -43,7 +42,7 @@ report_memories > $out_dir/memories.txt
 set units [dict create]
 set total 0
 set latches 0
-set handle [open $out_dir/frb_reduce_flat.v]
+set handle [open $out_dir/${top}_flat.v]
 while {[gets $handle line] >= 0} {
   if {![regexp {^\s*(\S+)\s+(\S+)\s*\(} $line -> cell instance]} {
     continue
