@@ -19,7 +19,7 @@ SYNTH_SOURCES := $(RTL_F) $(shell grep -v '^[-+]' $(RTL_F)) syn/frb_top.sdc tool
 GLS_LIST := dv/top/tests_gls.txt
 GLS_F := dv/top/files_gls.f
 REDUCE_NETLIST := $(BUILD)/synth/reduce/frb_reduce.v
-REDUCE_SYNTH_SOURCES := $(REDUCE_F) $(shell grep -v '^[-+]' $(REDUCE_F)) syn/frb_reduce.sdc tools/synth_reduce.tcl tools/synth_inputs.tcl
+REDUCE_SYNTH_SOURCES := $(REDUCE_F) $(shell grep -v '^[-+]' $(REDUCE_F)) syn/frb_engine.sdc tools/synth_block.tcl tools/synth_inputs.tcl
 REDUCE_GLS_LIST := dv/reduce/tests_gls.txt
 REDUCE_GLS_F := dv/reduce/files_gls.f
 
@@ -95,7 +95,7 @@ synth-cache:
 
 synth-reduce:
 	@mkdir -p $(BUILD)/synth/reduce
-	$(SYNTH_REDUCE_CMD) $(BUILD)/synth/reduce $(REDUCE_F) syn/frb_reduce.sdc 2>&1 | tee $(BUILD)/synth/reduce/synth.log
+	$(SYNTH_BLOCK_CMD) $(BUILD)/synth/reduce $(REDUCE_F) syn/frb_engine.sdc frb_reduce 5000 2>&1 | tee $(BUILD)/synth/reduce/synth.log
 
 # Synthesize again when the netlist is missing or older than an input
 $(NETLIST): $(SYNTH_SOURCES)

@@ -1,4 +1,4 @@
-# Fribourg-LLC reduction engine timing constraints
+# Fribourg-LLC companion engine timing constraints
 # Times are in picoseconds, the unit of the ASAP7 libraries.
 
 set clk_period 2500
