@@ -24,10 +24,11 @@ trap 'rm -rf "$work"' EXIT
 # Collect candidate lines: statements with an operator that the list can change
 control_words='valid|ready|state|count|cnt|ptr|head|tail|busy|done|en|enable|full|empty|grant|req|pend|block|cancel|last|hit|fire|stall|hold|free|alloc|wait|wake|replay|init|issue|err'
 data_words='data|strb|addr|la|tag|set|way|offset|mask|image|lane|size|len|beats|beat|resp|id|arg|incr|wrap|half|row|line|bank|mode|sum|max|plru|victim'
-for file in rtl/*.sv rtl/reduce/*.sv; do
+for file in rtl/*.sv rtl/reduce/*.sv rtl/cc/*.sv; do
   case $file in
     rtl/frb_pkg.sv | rtl/frb_top.sv | rtl/frb_ram_*.sv) continue ;;
     rtl/reduce/frb_reduce_pkg.sv | rtl/reduce/frb_reduce.sv) continue ;;
+    rtl/cc/frb_cc_pkg.sv | rtl/cc/frb_cc.sv) continue ;;
   esac
   awk -v file="$file" '
     /^[[:space:]]*\/\// { next }
@@ -74,6 +75,9 @@ test_for() {
     rtl/reduce/frb_reduce_alu.sv) list=dv/unit/reduce_alu/tests.txt ;;
     rtl/reduce/frb_reduce_accum.sv) list=dv/unit/reduce_accum/tests.txt ;;
     rtl/reduce/*) list=dv/reduce/tests.txt ;;
+    rtl/cc/frb_cc_rate.sv | rtl/cc/frb_cc_recip.sv) list=dv/unit/cc_rate/tests.txt ;;
+    rtl/cc/frb_cc_sched.sv) list=dv/unit/cc_sched/tests.txt ;;
+    rtl/cc/*) list=dv/cc/tests.txt ;;
     *) list=dv/top/tests.txt ;;
   esac
   if [[ ! -f $list ]]; then

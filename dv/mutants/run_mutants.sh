@@ -45,6 +45,7 @@ if [[ ${1:-} == --one ]]; then
   flist=rtl/frb_sim.f
   case $file in
     rtl/reduce/*) top=frb_reduce flist=rtl/frb_reduce_sim.f ;;
+    rtl/cc/*) top=frb_cc flist=rtl/frb_cc_sim.f ;;
   esac
   if ! (cd "$dir" && verilator --lint-only -Wno-fatal -Wno-lint -Wno-style --top-module "$top" \
     -f "$flist") >"$dir/build.log" 2>&1; then
@@ -104,6 +105,7 @@ for test in $tests; do
 done
 
 ids=()
+not_run=0
 while IFS=$'\t' read -r id _ _ _ _ _ test; do
   [[ $id =~ ^[0-9]+$ ]] || continue
   if [[ ${#only[@]} -gt 0 && ! " ${only[*]} " == *" $id "* ]]; then
@@ -113,6 +115,7 @@ while IFS=$'\t' read -r id _ _ _ _ _ test; do
     ids+=("$id")
   else
     echo "$id    not run    its test $test does not pass on the design as it is"
+    not_run=$((not_run + 1))
   fi
 done <"$table"
 
@@ -142,14 +145,18 @@ done
 # Allow two waivers for each block's rows
 waived_cache=0
 waived_reduce=0
+waived_cc=0
 while read -r id _; do
   [[ $id =~ ^[0-9]+$ ]] || continue
   file=$(awk -F'\t' -v id="$id" '$1 == id { print $3 }' "$table")
   case $file in
     rtl/reduce/*) waived_reduce=$((waived_reduce + 1)) ;;
+    rtl/cc/*) waived_cc=$((waived_cc + 1)) ;;
     *) waived_cache=$((waived_cache + 1)) ;;
   esac
 done <"$waivers"
 echo "mutants: $killed killed, $survived survived ($unwaived not waived), $other without a verdict," \
-  "$waived_cache waivers of the cache, $waived_reduce of the reduction engine"
-[[ $unwaived -eq 0 && $other -eq 0 && $waived_cache -le 2 && $waived_reduce -le 2 && ${#ids[@]} -gt 0 ]]
+  "$not_run not run, $waived_cache waivers of the cache, $waived_reduce of the reduction engine," \
+  "$waived_cc of the congestion-control engine"
+[[ $unwaived -eq 0 && $other -eq 0 && $not_run -eq 0 && $waived_cache -le 2 && $waived_reduce -le 2 &&
+  $waived_cc -le 2 && ${#ids[@]} -gt 0 ]]
