@@ -1,0 +1,136 @@
+// Doorbell intake checker
+
+// Reset is sampled by the assertions as well as by the flops
+/* verilator lint_off SYNCASYNCNET */
+
+module frb_cc_doorbell_chk
+  import frb_cc_pkg::*;
+(
+    input logic                  clk,
+    input logic                  rst_n,
+    input logic                  db_tvalid,
+    input logic                  db_tready,
+    /* verilator lint_off UNUSEDSIGNAL */  // reserved fields of the doorbell
+    input logic      [ DB_W-1:0] db_tdata,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic      [FLOWS-1:0] sched_enabled,
+    input logic                  doorbell_pipe_valid,
+    input logic                  pipe_doorbell_ready,
+    input doorbell_t             doorbell_pipe_entry,
+    input logic      [FLOWS-1:0] doorbell_sched_pending,
+    input logic                  doorbell_regs_taken,
+    input logic                  doorbell_regs_drop
+);
+
+  localparam int COUNT_W = $clog2(DB_QUEUE_DEPTH + 1);
+  localparam int INDEX_W = (DB_QUEUE_DEPTH > 1) ? $clog2(DB_QUEUE_DEPTH) : 1;
+
+  doorbell_t               taken;
+  logic                    fire;
+  logic                    accept;
+  logic                    pop;
+  doorbell_t               shadow_q      [DB_QUEUE_DEPTH];
+  logic      [INDEX_W-1:0] head_q;
+  logic      [INDEX_W-1:0] tail_q;
+  logic      [COUNT_W-1:0] count_q;
+  logic      [COUNT_W-1:0] per_flow_q    [         FLOWS];
+  logic                    fire_q;
+  logic                    drop_expect_q;
+
+  assign fire = db_tvalid && db_tready;
+  assign taken.flow = db_tdata[DB_FLOW_LSB+:FLOW_W];
+  assign taken.bytes = db_tdata[DB_BYTES_LSB+:UNSENT_W];
+  assign accept = fire && sched_enabled[taken.flow] && (taken.bytes != '0);
+  assign pop = doorbell_pipe_valid && pipe_doorbell_ready;
+
+  // Own copy of the accepted doorbells in order, and a count for every flow
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_q        <= '0;
+      tail_q        <= '0;
+      count_q       <= '0;
+      fire_q        <= 1'b0;
+      drop_expect_q <= 1'b0;
+      for (int f = 0; f < FLOWS; f++) begin
+        per_flow_q[f] <= '0;
+      end
+    end else begin
+      if (accept) begin
+        shadow_q[tail_q] <= taken;
+        tail_q <= (tail_q == INDEX_W'(DB_QUEUE_DEPTH - 1)) ? '0 : tail_q + 1'b1;
+      end
+      if (pop) begin
+        head_q <= (head_q == INDEX_W'(DB_QUEUE_DEPTH - 1)) ? '0 : head_q + 1'b1;
+      end
+      count_q <= count_q + COUNT_W'(accept) - COUNT_W'(pop);
+      for (int f = 0; f < FLOWS; f++) begin
+        per_flow_q[f] <= per_flow_q[f] +
+            COUNT_W'(accept && (32'(taken.flow) == f)) -
+            COUNT_W'(pop && (32'(doorbell_pipe_entry.flow) == f));
+      end
+      fire_q        <= fire;
+      drop_expect_q <= fire && !accept;
+    end
+  end
+
+  // Doorbell stream
+  a_db_ready_low_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !db_tready);
+
+  a_db_ready_with_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    db_tready == (count_q != COUNT_W'(DB_QUEUE_DEPTH)));
+
+  // Pipeline handshake, in order, nothing lost or duplicated
+  a_pipe_valid_when_held :
+  assert property (@(posedge clk) disable iff (!rst_n) doorbell_pipe_valid == (count_q != '0));
+
+  a_pipe_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    doorbell_pipe_valid |-> doorbell_pipe_entry == shadow_q[head_q]);
+
+  a_pipe_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    doorbell_pipe_valid && !pipe_doorbell_ready |=> doorbell_pipe_valid && $stable(
+      doorbell_pipe_entry
+  ));
+
+  a_pipe_entry_nonzero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    doorbell_pipe_valid |-> doorbell_pipe_entry.bytes != '0);
+
+  // Pending from the cycle after a doorbell is taken through the cycle it is popped
+  for (genvar f = 0; f < FLOWS; f++) begin : g_flow
+    a_pending :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      doorbell_sched_pending[f] == (per_flow_q[f] != '0));
+  end
+
+  // Counts
+  a_taken_count :
+  assert property (@(posedge clk) disable iff (!rst_n) doorbell_regs_taken == fire_q);
+
+  a_drop_count :
+  assert property (@(posedge clk) disable iff (!rst_n) doorbell_regs_drop == drop_expect_q);
+
+  // Cover points
+  c_doorbell_queue_full :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    (count_q == COUNT_W'(DB_QUEUE_DEPTH)) && db_tvalid);
+
+endmodule
+
+bind frb_cc_doorbell frb_cc_doorbell_chk u_frb_cc_doorbell_chk (
+    .clk                   (clk),
+    .rst_n                 (rst_n),
+    .db_tvalid             (db_tvalid),
+    .db_tready             (db_tready),
+    .db_tdata              (db_tdata),
+    .sched_enabled         (sched_enabled),
+    .doorbell_pipe_valid   (doorbell_pipe_valid),
+    .pipe_doorbell_ready   (pipe_doorbell_ready),
+    .doorbell_pipe_entry   (doorbell_pipe_entry),
+    .doorbell_sched_pending(doorbell_sched_pending),
+    .doorbell_regs_taken   (doorbell_regs_taken),
+    .doorbell_regs_drop    (doorbell_regs_drop)
+);

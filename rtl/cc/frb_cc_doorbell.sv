@@ -1,0 +1,104 @@
+// Congestion-control doorbell intake
+
+module frb_cc_doorbell
+  import frb_cc_pkg::*;
+(
+    input  logic                  clk,
+    input  logic                  rst_n,
+    input  logic                  db_tvalid,
+    output logic                  db_tready,
+    /* verilator lint_off UNUSEDSIGNAL */  // reserved fields of the doorbell
+    input  logic      [ DB_W-1:0] db_tdata,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic      [FLOWS-1:0] sched_enabled,
+    output logic                  doorbell_pipe_valid,
+    input  logic                  pipe_doorbell_ready,
+    output doorbell_t             doorbell_pipe_entry,
+    output logic      [FLOWS-1:0] doorbell_sched_pending,
+    output logic                  doorbell_regs_taken,
+    output logic                  doorbell_regs_drop
+);
+
+  localparam int SLOT_W = (DB_QUEUE_DEPTH > 1) ? $clog2(DB_QUEUE_DEPTH) : 1;
+
+  doorbell_t                      in_entry;
+  logic                           in_fire;
+  logic                           in_accept;
+  logic                           push;
+  logic                           pop;
+  doorbell_t                      slots_q      [DB_QUEUE_DEPTH];
+  logic      [DB_QUEUE_DEPTH-1:0] held_q;
+  logic      [        SLOT_W-1:0] write_slot_q;
+  logic      [        SLOT_W-1:0] read_slot_q;
+  logic                           taken_q;
+  logic                           drop_q;
+
+  // Take a doorbell whenever a slot is free; ready also follows reset so it is high in cycle 0
+  assign db_tready = rst_n && !(&held_q);
+  assign in_fire = db_tvalid && db_tready;
+
+  // Drop it against the enable state of the cycle it is taken
+  assign in_entry.flow = db_tdata[DB_FLOW_LSB+:FLOW_W];
+  assign in_entry.bytes = db_tdata[DB_BYTES_LSB+:UNSENT_W];
+  assign in_accept = sched_enabled[in_entry.flow] && (in_entry.bytes != '0);
+  assign push = in_fire && in_accept;
+
+  // Hand the oldest doorbell to the pipeline
+  assign doorbell_pipe_valid = held_q[read_slot_q];
+  assign doorbell_pipe_entry = slots_q[read_slot_q];
+  assign pop = doorbell_pipe_valid && pipe_doorbell_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_q       <= '0;
+      write_slot_q <= '0;
+      read_slot_q  <= '0;
+    end else begin
+      if (push) begin
+        write_slot_q <= (write_slot_q == SLOT_W'(DB_QUEUE_DEPTH - 1)) ? '0 : write_slot_q + 1'b1;
+      end
+      if (pop) begin
+        read_slot_q <= (read_slot_q == SLOT_W'(DB_QUEUE_DEPTH - 1)) ? '0 : read_slot_q + 1'b1;
+      end
+      for (int i = 0; i < DB_QUEUE_DEPTH; i++) begin
+        if (push && (write_slot_q == SLOT_W'(i))) begin
+          held_q[i] <= 1'b1;
+        end else if (pop && (read_slot_q == SLOT_W'(i))) begin
+          held_q[i] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Store doorbells; payload needs no reset
+  always_ff @(posedge clk) begin
+    if (push) begin
+      slots_q[write_slot_q] <= in_entry;
+    end
+  end
+
+  // Mark every flow with a doorbell held, through the cycle it is popped
+  always_comb begin
+    doorbell_sched_pending = '0;
+    for (int i = 0; i < DB_QUEUE_DEPTH; i++) begin
+      if (held_q[i]) begin
+        doorbell_sched_pending[slots_q[i].flow] = 1'b1;
+      end
+    end
+  end
+
+  // Count doorbells taken and dropped
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      taken_q <= 1'b0;
+      drop_q  <= 1'b0;
+    end else begin
+      taken_q <= in_fire;
+      drop_q  <= in_fire && !in_accept;
+    end
+  end
+
+  assign doorbell_regs_taken = taken_q;
+  assign doorbell_regs_drop  = drop_q;
+
+endmodule
