@@ -1,0 +1,277 @@
+// Directed tests of paths, windows and meeting requests
+
+class frb_cc_tb_corner extends frb_cc_tb_directed;
+
+  function new(virtual frb_cc_tb_if vif);
+    super.new(vif);
+  endfunction
+
+  // Wait for the next grant of flow f and return its TIME
+  task next_grant(int f, output longint t, input int limit = 20000);
+    longint count = score.flow[f].grants;
+    longint start = now();
+    while (score.flow[f].grants == count) begin
+      cycles(1);
+      if (now() - start > limit) begin
+        expect_true(0, $sformatf("no grant of flow %0d within %0d cycles", f, limit));
+        t = -1;
+        return;
+      end
+    end
+    t = score.flow[f].last_grant_time;
+  endtask
+
+  // ------------------------------------------------------------------
+  // Path counts and segment sizes
+  // ------------------------------------------------------------------
+
+  task test_paths_mss();
+    int flows[6] = '{0, 1, 2, 3, 4, 5};
+    set_param(REG_PERIOD, 10);
+    start_flow(0, 1, 1, 64, 'h10000);
+    start_flow(1, 4, 1, 64, 'h40000);
+    start_flow(2, 1, 0, 9216, 'hFFFFF);
+    start_flow(3, 4, 0, 9216, 'hFFFFF);
+    start_flow(4, 3, 1, 1500, 'h60000);
+    start_flow(5, 2, 1, 9216, 'h80000);
+    sink.mode = 1;
+    for (int i = 0; i < 120; i++) begin
+      int f = flows[$urandom_range(5)];
+      doorbell(f, $urandom_range(99) < 20 ? $urandom_range(63, 1) : $urandom_range(40000, 1));
+    end
+    wait_drained();
+    foreach (flows[i]) begin
+      frb_cc_tb_flow fl = score.flow[flows[i]];
+      for (int p = 0; p < fl.paths; p++)
+        expect_true(fl.path_grants[p] > 0, $sformatf("flow %0d (K = %0d) never granted path %0d",
+                                                     flows[i], fl.paths, p));
+      $display("[%0d] flow %0d K = %0d MSS %0d: %0d grants, paths %0d %0d %0d %0d", now(),
+               flows[i], fl.paths, fl.mss, fl.grants, fl.path_grants[0], fl.path_grants[1],
+               fl.path_grants[2], fl.path_grants[3]);
+    end
+    check_rates(3, "K = 4, MSS 9216");
+    final_check();
+  endtask
+
+  // ------------------------------------------------------------------
+  // The last up path times out and comes back
+  // ------------------------------------------------------------------
+
+  task test_last_path();
+    logic [31:0] status;
+    longint down_tick, up_tick;
+    set_param(REG_PERIOD, 10);
+    set_param(REG_HOLD_TICKS, 3);
+    set_param(REG_IRQ_ENABLE, 4);
+    start_flow(6, 2, 0, 1024, 'h40000);
+    start_flow(7, 1, 1, 512, 'h4000);
+    doorbell(6, 60000);
+    doorbell(7, 30000);
+    cycles(300);
+
+    // Both paths of flow 6 and the one path of flow 7 time out
+    clear_of_tick(6, 60);
+    feedback(6, 0, 3);
+    feedback(6, 1, 3);
+    feedback(7, 0, 3);
+    wait_streams_idle();
+    down_tick = score.next_tick(6, now());
+    wait_until(score.next_tick(7, now()) + 4);
+    wait_until(down_tick + 4);
+    flow_status(6, status);
+    expect_true(status[STATUS_PATHS_UP_LSB+:PATHS] == 0, $sformatf(
+                "flow 6 PATHS_UP %b after both paths timed out", status[STATUS_PATHS_UP_LSB+:PATHS]));
+    flow_status(7, status);
+    expect_true(status[STATUS_PATHS_UP_LSB+:PATHS] == 0, "flow 7 has a path up after its time-out");
+    expect_true(vif.irq === 1'b1, "irq low with PATH_DOWN set and enabled");
+    doorbell(6, 5000);
+    doorbell(7, 5000);
+
+    // No grant while no path is up
+    up_tick = down_tick + 3 * (longint'(1) << 10);
+    wait_until(up_tick - 20);
+    expect_true(score.flow[6].last_grant_time <= down_tick, $sformatf(
+                "flow 6 granted at %0d with no path up since %0d", score.flow[6].last_grant_time,
+                down_tick));
+    check_rates(6, "both paths down");
+    wait_until(up_tick + 4);
+    flow_status(6, status);
+    expect_true(status[STATUS_PATHS_UP_LSB+:PATHS] == 4'b0011, $sformatf(
+                "flow 6 PATHS_UP %b after the hold-down", status[STATUS_PATHS_UP_LSB+:PATHS]));
+    check_rates(6, "come back at RATE_MIN");
+    check_rates(7, "fixed rate come back at the share");
+    final_check();
+  endtask
+
+  // ------------------------------------------------------------------
+  // A doorbell inside the window D of a grant of its flow
+  // ------------------------------------------------------------------
+
+  // Flow 5 has MSS 1,500 and pays a grant of 1,500 back in 1,500 cycles,
+  // so its next grant of the last 100 bytes is decided at a known time.
+  // A doorbell of 4,000 bytes lands in turn at every offset around it.
+  task test_doorbell_window();
+    int short_grants = 0;
+    int long_grants = 0;
+    set_param(REG_PERIOD, 17);
+    for (int offset = -12; offset <= 6; offset++) begin
+      longint first, next, due;
+      start_flow(5, 1, 1, 1500, 'h1000);
+      doorbell(5, 1600);
+      next_grant(5, first);
+      due = first + 1500;
+      doorbell(5, 4000, due + offset);
+      next_grant(5, next);
+      $display("[%0d] doorbell taken at %0d, grant at %0d of %0d bytes", now(), db.taken_cycle,
+               next, score.flow[5].granted - 1500);
+      if (score.flow[5].granted == 1600) short_grants++;
+      else long_grants++;
+      disable_flow(5);
+      wait_not_busy(5);
+    end
+    $display("[%0d] doorbell window: %0d grants of the 100 bytes left, %0d of a full MSS",
+             now(), short_grants, long_grants);
+    expect_true(short_grants > 0 && long_grants > 0,
+                "the sweep did not meet both orders of doorbell and grant");
+    final_check();
+  endtask
+
+  // ------------------------------------------------------------------
+  // Coupled limit with a path back at RATE_MIN
+  // ------------------------------------------------------------------
+
+  // K = 2, maximum 1,000, RATE_MIN 10: path 1 times out, path 0 climbs to
+  // the maximum, and path 1 comes back at RATE_MIN above it
+  task test_coupled_limit();
+    set_param(REG_PERIOD, 10);
+    set_param(REG_RATE_MIN, 10);
+    set_param(REG_RATE_AI, 100);
+    set_param(REG_RATE_HAI, 300);
+    set_param(REG_RECOVERY_STEPS, 1);
+    set_param(REG_HOLD_TICKS, 6);
+    set_param(REG_RATE_INIT, 'hFFFFF);
+    rates.tracked[3] = 1;
+    start_flow(3, 2, 0, 1024, 1000);
+    check_rates(3, "enable", 1);
+    feedback(3, 1, 3);
+    for (int i = 0; i < 12; i++) begin
+      ticks(3, 1);
+      check_rates(3, $sformatf("tick %0d", i + 1), 1);
+      if (i == 8) feedback(3, 0, 1);
+    end
+    $display("[%0d] coupled limit: %0d ticks followed, %0d limited, %0d with negative headroom",
+             now(), rates.ticks, rates.limited_ticks, rates.negative_ticks);
+    expect_true(rates.limited_ticks > 0 && rates.negative_ticks > 0,
+                "the limit never bound or the headroom never went negative");
+    doorbell(3, 600);
+    final_check();
+  endtask
+
+  // ------------------------------------------------------------------
+  // Disable and enable between a time-out and its tick
+  // ------------------------------------------------------------------
+
+  task test_disable_timeout();
+    logic [31:0] status;
+    set_param(REG_PERIOD, 11);
+    set_param(REG_HOLD_TICKS, 2);
+    rates.tracked[3] = 1;
+    start_flow(3, 4, 0, 1024, 'h80000);
+    for (int round = 0; round < 3; round++) begin
+      longint tau;
+      clear_of_tick(3, 600);
+      tau = score.next_tick(3, now());
+      feedback(3, 2, 3);
+      doorbell(3, 3000);
+      wait_streams_idle();
+      disable_flow(3);
+      wait_not_busy(3);
+
+      // Round 1 lets the tick pass while the flow is disabled
+      if (round == 1) wait_until(tau + 4);
+      expect_true(round == 1 || now() < tau - 80, "disable and enable did not fit before the tick");
+      enable(3);
+      wait_until(tau + 4);
+      flow_status(3, status);
+      expect_true(status[STATUS_PATHS_UP_LSB+:PATHS] == 4'b1111, $sformatf(
+                  "round %0d: PATHS_UP %b after the tick, enable should have cleared the time-out",
+                  round, status[STATUS_PATHS_UP_LSB+:PATHS]));
+      check_rates(3, $sformatf("round %0d after the tick", round), 1);
+      read_expect(REG_CNT_PATHS_DOWN, 0, '1, "no path taken down");
+    end
+    read_expect(REG_CNT_TIMEOUTS, 3, '1, "time-outs counted");
+    doorbell(3, 20000);
+    final_check();
+  endtask
+
+  // ------------------------------------------------------------------
+  // Disable with grants queued
+  // ------------------------------------------------------------------
+
+  task test_disable_queued();
+    logic [31:0] status;
+    longint disabled_at;
+    set_param(REG_PERIOD, 12);
+    start_flow(9, 4, 1, 256, 'hFFFFF);
+    start_flow(10, 1, 1, 256, 'hFFFFF);
+    sink.stall = 1;
+    doorbell(9, 100000);
+    doorbell(10, 100000);
+    cycles(100);
+
+    // Disable while the grant FIFO holds grants of flow 9
+    disable_flow(9);
+    disabled_at = score.flow[9].disable_cycle;
+    flow_status(9, status);
+    expect_true(status[STATUS_BUSY_BIT] && !status[STATUS_ENABLED_BIT], $sformatf(
+                "FLOW_STATUS9 %08h with grants queued, expected BUSY and disabled", status));
+    write_expect(flow_reg(9, REG_FLOW_CONTROL), 1, 1, "enable of BUSY flow 9");
+    write_expect(flow_reg(9, REG_FLOW_CONFIG), config_word(2, 1, 256), 1, "FLOW_CONFIG of BUSY flow 9");
+    write_expect(flow_reg(9, REG_FLOW_MAX_RATE), 'h1000, 1, "FLOW_MAX_RATE of BUSY flow 9");
+    doorbell(9, 500);
+    feedback(9, 0, 1);
+    cycles(200);
+    flow_status(9, status);
+    expect_true(status[STATUS_BUSY_BIT], "flow 9 not BUSY while its grants wait");
+
+    // Let the grants go and the flow fall idle
+    sink.stall = 0;
+    sink.mode = 1;
+    wait_not_busy(9, 2000);
+    $display("[%0d] flow 9 disabled at %0d, last grant TIME %0d, %0d of %0d bytes granted", now(),
+             disabled_at, score.flow[9].last_grant_time, score.flow[9].granted,
+             score.flow[9].accepted);
+    enable(9);
+    doorbell(9, 3000);
+    final_check();
+  endtask
+
+  // ------------------------------------------------------------------
+  // Grant FIFO full and doorbell queue full
+  // ------------------------------------------------------------------
+
+  task test_queues();
+    set_param(REG_PERIOD, 12);
+    for (int f = 0; f < 16; f++) start_flow(f, f % 4 + 1, 1, 64 + 64 * f, 'hFFFFF);
+
+    // Grants pile up behind a stalled sink
+    sink.stall = 1;
+    for (int f = 0; f < 16; f++) doorbell(f, 5000);
+    wait_streams_idle();
+    cycles(300);
+    expect_true(vif.gr_tvalid === 1'b1, "no grant waiting behind the stalled sink");
+    sink.stall = 0;
+    sink.mode = 2;
+
+    // Doorbells back to back with no gap
+    db.gap_percent = 0;
+    for (int i = 0; i < 400; i++) doorbell(i % 16, $urandom_range(200, 1));
+    wait_streams_idle();
+    $display("[%0d] doorbells stalled for %0d cycles in all", now(), db.stall_cycles);
+    sink.mode = 1;
+    sink.ready_percent = 10;
+    for (int i = 0; i < 200; i++) doorbell($urandom_range(15), $urandom_range(3000, 1));
+    cycles(2000);
+    final_check();
+  endtask
+endclass

@@ -1,0 +1,466 @@
+// Random and performance tests, and the test list
+
+class frb_cc_tb_tests extends frb_cc_tb_corner;
+  bit background_stop;
+  int background_running;
+  int active[$];
+  longint unsent_cap;
+  int disables;
+  int refused_writes;
+  int storms;
+  int near_grant_doorbells;
+
+  function new(virtual frb_cc_tb_if vif);
+    super.new(vif);
+  endfunction
+
+  function int pick_active();
+    return active[$urandom_range(active.size() - 1)];
+  endfunction
+
+  function int random_mss();
+    case ($urandom_range(5))
+      0: return 64;
+      1: return 9216;
+      2: return $urandom_range(256, 64);
+      default: return $urandom_range(9216, 64);
+    endcase
+  endfunction
+
+  // Global parameters, written while every flow is disabled
+  task random_parameters();
+    longint rate_min = $urandom_range(99) < 20 ? $urandom_range(16, 1) : $urandom_range('h400, 'h40);
+    set_param(REG_PERIOD, $urandom_range(11, 10));
+    set_param(REG_LINE_RATE, 'hFFFFF);
+    set_param(REG_RATE_MIN, rate_min);
+    set_param(REG_LINE_RATE, $urandom_range(99) < 30 ? $urandom_range('hFFFFF, 'h40000) : 'hFFFFF);
+    set_param(REG_BURST, $urandom_range(99) < 30 ? $urandom_range(4096, 64) : $urandom_range(65535, 4096));
+    set_param(REG_RATE_AI, $urandom_range('h4000));
+    set_param(REG_RATE_HAI, $urandom_range('h10000));
+    set_param(REG_RATE_INIT, $urandom_range('hFFFFF, 1));
+    set_param(REG_ALPHA_SHIFT, $urandom_range(10, 1));
+    set_param(REG_RECOVERY_STEPS, $urandom_range(6, 1));
+    set_param(REG_BYTE_SHIFT, $urandom_range(18, 8));
+    set_param(REG_HOLD_TICKS, $urandom_range(4, 1));
+    set_param(REG_IRQ_ENABLE, $urandom_range(7));
+  endtask
+
+  task random_flow(int f);
+    int paths = $urandom_range(4, 1);
+    longint least = paths * score.get(REG_RATE_MIN);
+    longint max_rate = $urandom_range(99) < 20 ? least + $urandom_range(2000) :
+        $urandom_range('hFFFFF, 'h8000);
+    bit fixed = $urandom_range(1);
+    int mss = random_mss();
+    if (max_rate < least) max_rate = least;
+    $display("[%0d] flow %0d: K = %0d, %s, MSS %0d, maximum %0d", now(), f, paths,
+             fixed ? "fixed rate" : "DCQCN", mss, max_rate);
+    start_flow(f, paths, fixed, mss, max_rate);
+  endtask
+
+  // ------------------------------------------------------------------
+  // Background traffic
+  // ------------------------------------------------------------------
+
+  task doorbell_process();
+    while (!background_stop) begin
+      int f;
+      frb_cc_tb_flow fl;
+      longint bytes;
+      cycles($urandom_range(40, 1));
+      f = pick_active();
+      fl = score.flow[f];
+      if (!fl.enabled || fl.unsent() > unsent_cap) continue;
+      case ($urandom_range(9))
+        0: bytes = $urandom_range(10, 1);
+        1, 2: bytes = $urandom_range(60000, 1);
+        default: bytes = $urandom_range(3 * fl.mss, 1);
+      endcase
+      doorbell(f, bytes);
+    end
+    background_running--;
+  endtask
+
+  // Doorbells that land a few cycles after a grant of their flow
+  task near_grant_process();
+    longint seen = score.grants_shown;
+    while (!background_stop) begin
+      cycles(1);
+      if (score.grants_shown == seen) continue;
+      seen = score.grants_shown;
+      if ($urandom_range(99) < 15 && db.queue.size() < 4) begin
+        int f = int'(vif.gr_tdata[GR_FLOW_LSB+:FLOW_W]);
+        if (score.flow[f].unsent() < unsent_cap) begin
+          doorbell(f, $urandom_range(2 * score.flow[f].mss, 1), now() + $urandom_range(6));
+          near_grant_doorbells++;
+        end
+      end
+    end
+    background_running--;
+  endtask
+
+  // Storms of feedback, some of them close to the flow's tick
+  task feedback_process();
+    while (!background_stop) begin
+      int f = pick_active();
+      int count = $urandom_range(20, 1);
+      bit near_tick = $urandom_range(2) == 0;
+      longint at = near_tick ? score.next_tick(f, now() + 10) - $urandom_range(4) : -1;
+      cycles($urandom_range(900, 50));
+      if (background_stop) break;
+      storms++;
+      for (int i = 0; i < count; i++) begin
+        int roll = $urandom_range(99);
+        int kind = roll < 55 ? 1 : roll < 80 ? 2 : roll < 92 ? 3 : 0;
+        int p = $urandom_range(99) < 90 ? $urandom_range(score.flow[f].paths - 1) : $urandom_range(3);
+        feedback(f, p, kind, i == 0 ? at : -1);
+      end
+    end
+    background_running--;
+  endtask
+
+  task sink_process();
+    while (!background_stop) begin
+      cycles($urandom_range(3000, 400));
+      sink.mode = $urandom_range(2);
+      sink.ready_percent = $urandom_range(90, 10);
+      if ($urandom_range(5) == 0) begin
+        sink.stall = 1;
+        cycles($urandom_range(600, 100));
+        sink.stall = 0;
+      end
+    end
+    background_running--;
+  endtask
+
+  // Reads, refused writes, parameter changes, and disable and enable
+  task apb_process();
+    while (!background_stop) begin
+      int f = pick_active();
+      logic [31:0] data;
+      cycles($urandom_range(500, 50));
+      if (background_stop) break;
+      case ($urandom_range(7))
+        0: begin
+          read_state(f, $urandom_range(3), REG_STATE_UNSENT + 12'(4 * $urandom_range(7)), data);
+        end
+        1: begin
+          if (score.flow[f].enabled) begin
+            write_expect(flow_reg(f, REG_FLOW_CONFIG), config_word(1, 0, 64), 1,
+                         "FLOW_CONFIG of an enabled flow");
+            refused_writes++;
+          end
+        end
+        2: begin
+          if (score.any_enabled()) begin
+            write_expect(REG_PERIOD, 12, 1, "PERIOD with flows enabled");
+            refused_writes++;
+          end
+          write_expect(REG_HOLD_TICKS, 0, 1, "HOLD_TICKS of zero");
+          write_expect(REG_BYTE_SHIFT, 25, 1, "BYTE_SHIFT of 25");
+          refused_writes += 2;
+        end
+        3: begin
+          write_expect(REG_RATE_AI, $urandom_range('h4000), 0, "RATE_AI in traffic");
+          write_expect(REG_RATE_HAI, $urandom_range('h10000), 0, "RATE_HAI in traffic");
+          write_expect(REG_ALPHA_SHIFT, $urandom_range(10, 1), 0, "ALPHA_SHIFT in traffic");
+        end
+        4: begin
+          write_expect(REG_RECOVERY_STEPS, $urandom_range(14, 1), 0, "RECOVERY_STEPS in traffic");
+          write_expect(REG_BYTE_SHIFT, $urandom_range(24, 6), 0, "BYTE_SHIFT in traffic");
+          write_expect(REG_HOLD_TICKS, $urandom_range(4, 1), 0, "HOLD_TICKS in traffic");
+          write_expect(REG_RATE_INIT, $urandom_range('hFFFFF, 1), 0, "RATE_INIT in traffic");
+        end
+        5: begin
+          if (score.flow[f].enabled) begin
+            disable_flow(f);
+            disables++;
+            cycles($urandom_range(300));
+            wait_not_busy(f, 20000);
+            if ($urandom_range(1)) random_flow(f);
+            else enable(f);
+          end
+        end
+        6: begin
+          read_value(REG_IRQ_STATUS, data);
+          write_expect(REG_IRQ_STATUS, data & 32'($urandom_range(7)), 0, "IRQ_STATUS clear");
+        end
+        default: begin
+          for (int i = 0; i < 10; i++) read_value(REG_CNT_DOORBELLS + 12'(4 * i), data);
+        end
+      endcase
+    end
+    background_running--;
+  endtask
+
+  task start_background();
+    background_stop = 0;
+    background_running = 5;
+    fork
+      doorbell_process();
+      near_grant_process();
+      feedback_process();
+      sink_process();
+      apb_process();
+    join_none
+  endtask
+
+  task stop_background();
+    background_stop = 1;
+    while (background_running > 0) cycles(1);
+    sink.mode = 0;
+    sink.stall = 0;
+  endtask
+
+  // Speed up recovery so that the slowest flows drain, then wait for it
+  task drain_round();
+    $display("[%0d] draining %0d bytes", now(), score.bytes_left());
+    wait_streams_idle();
+    set_param(REG_RATE_AI, 'h10000);
+    set_param(REG_RATE_HAI, 'h40000);
+    set_param(REG_RECOVERY_STEPS, 1);
+    set_param(REG_HOLD_TICKS, 1);
+    wait_drained(300000);
+  endtask
+
+  task test_random();
+    int rounds = 3;
+    int reset_round = $urandom_range(rounds - 1);
+    db.gap_percent = 30;
+    fb.gap_percent = 30;
+    unsent_cap = 150000;
+    for (int round = 0; round < rounds; round++) begin
+      int count = $urandom_range(16, 4);
+      int ids[$];
+      for (int f = 0; f < FLOWS; f++) ids.push_back(f);
+      ids.shuffle();
+      active.delete();
+      $display("[%0d] round %0d with %0d flows", now(), round, count);
+      random_parameters();
+      for (int i = 0; i < count; i++) begin
+        active.push_back(ids[i]);
+        random_flow(ids[i]);
+      end
+      start_background();
+      cycles($urandom_range(25000, 15000));
+      if (round == reset_round) begin
+        $display("[%0d] reset under traffic", now());
+        background_stop = 1;
+        assert_reset();
+        doorbell(active[0], 100, 0);
+        release_reset($urandom_range(5, 1));
+        read_expect(REG_CNT_DOORBELLS, 0, '1, "CNT_DOORBELLS in cycle 0");
+        while (background_running > 0) cycles(1);
+        sink.mode = 0;
+        sink.stall = 0;
+        db.flush();
+        fb.flush();
+        read_expect(REG_CNT_DOORBELL_DROPS, 1, '1, "doorbell of cycle 0 dropped");
+        read_expect(flow_reg(active[0], REG_FLOW_STATUS), 0, '1, "flow disabled after reset");
+        continue;
+      end
+      stop_background();
+      drain_round();
+      foreach (active[i]) if (score.flow[active[i]].enabled) disable_flow(active[i]);
+      foreach (active[i]) wait_not_busy(active[i], 20000);
+    end
+    $display("[%0d] random: %0d storms, %0d disables, %0d refused writes, %0d doorbells near grants",
+             now(), storms, disables, refused_writes, near_grant_doorbells);
+    final_check();
+  endtask
+
+  // ------------------------------------------------------------------
+  // Performance
+  // ------------------------------------------------------------------
+
+  // Grants with TIME in a window of the given length from now on
+  task measure(int length, output longint grants);
+    score.window_low = now();
+    score.window_high = now() + length;
+    score.window_grants = 0;
+    foreach (score.flow[f]) foreach (score.flow[f].window_bytes[p]) score.flow[f].window_bytes[p] = 0;
+    wait_until(score.window_high + 40);
+    grants = score.window_grants;
+  endtask
+
+  // Sixteen ready flows at the top rate with MSS 64, doorbells and feedback
+  // every eight cycles
+  task test_perf_many();
+    longint grants;
+    int window = 8000;
+    real rate;
+    for (int f = 0; f < 16; f++) begin
+      start_flow(f, f % 4 + 1, 1, 64, 'hFFFFF);
+      doorbell(f, 16384);
+    end
+    wait_streams_idle();
+    fork
+      begin
+        for (int i = 0; i < (window + 2000) / 8; i++) begin
+          doorbell(i % 16, 512, now() + 8);
+          feedback((i * 5) % 16, 0, 1 + i % 2, now() + 4);
+          cycles(8);
+        end
+      end
+    join_none
+    cycles(500);
+    measure(window, grants);
+    rate = real'(grants) / window;
+    $display("[%0d] perf many flows: %0d grants in %0d cycles, %0.3f a cycle (limit 0.5)", now(),
+             grants, window, rate);
+    for (int f = 0; f < 16; f++)
+      expect_true(score.flow[f].unsent() > 0, $sformatf("flow %0d ran out of bytes", f));
+    expect_true(grants * 2 >= window, $sformatf(
+                "%0d grants in %0d cycles, below one every two cycles", grants, window));
+    wait_streams_idle();
+    final_check();
+  endtask
+
+  // One flow alone at K = 4 and at K = 1
+  task test_perf_one();
+    longint grants;
+    int window = 8000;
+    for (int round = 0; round < 2; round++) begin
+      int paths = round == 0 ? 4 : 1;
+      start_flow(0, paths, 1, 64, 'hFFFFF);
+      doorbell(0, 64 * 3000);
+      wait_streams_idle();
+      cycles(100);
+      measure(window, grants);
+      $display("[%0d] perf one flow, K = %0d: %0d grants in %0d cycles, one every %0.2f cycles (limit 8)",
+               now(), paths, grants, window, real'(window) / grants);
+      expect_true(grants * 8 >= window, $sformatf(
+                  "K = %0d: %0d grants in %0d cycles, below one every eight cycles", paths, grants, window));
+      wait_drained();
+      disable_flow(0);
+      wait_not_busy(0);
+    end
+    final_check();
+  endtask
+
+  // Keep every flow's unsent bytes above four MSS
+  task feeder_process();
+    while (!background_stop) begin
+      for (int f = 0; f < FLOWS && !background_stop; f++) begin
+        frb_cc_tb_flow fl = score.flow[f];
+        if (fl.enabled && fl.unsent() < 4 * fl.mss && db.queue.size() < 8) doorbell(f, 8 * fl.mss);
+        if (f % 8 == 7) cycles(1);
+      end
+    end
+    background_running--;
+  endtask
+
+  // Every flow with four paths at mixed rates, paced over 100,000 cycles
+  task test_perf_pacing();
+    int window = 100000;
+    longint grants;
+    real demand = 0;
+    real worst_share = 2;
+    real flow_peak = 0;
+    int mss_choices[4] = '{1024, 2048, 4096, 9216};
+    set_param(REG_BURST, 16384);
+    for (int f = 0; f < FLOWS; f++) begin
+      int mss = f < 2 ? 2048 : mss_choices[$urandom_range(3)];
+      real need = f < 2 ? 0.12 : 0.0005 + 0.0035 * $urandom_range(1000) / 1000.0;
+      longint max_rate = longint'(need * mss * 4096);
+      real grants_per_cycle = real'(max_rate) / (mss * 4096.0);
+      demand += grants_per_cycle;
+      if (grants_per_cycle > flow_peak) flow_peak = grants_per_cycle;
+      start_flow(f, 4, 1, mss, max_rate);
+    end
+    $display("[%0d] pacing: flows need %0.4f grants a cycle together (limit 0.5), at most %0.4f each (limit 0.125)",
+             now(), demand, flow_peak);
+    expect_true(demand < 0.5 && flow_peak <= 0.125, "pacing load outside its definition");
+    background_stop = 0;
+    background_running = 1;
+    fork
+      feeder_process();
+    join_none
+    cycles(2000);
+    measure(window, grants);
+    for (int f = 0; f < FLOWS; f++) begin
+      frb_cc_tb_flow fl = score.flow[f];
+      for (int p = 0; p < PATHS; p++) begin
+        real expected = real'(fl.rate) * window / 4096.0;
+        real got = real'(fl.window_bytes[p]);
+        if (got / expected < worst_share) worst_share = got / expected;
+        expect_true(got >= 0.99 * expected, $sformatf(
+                    "flow %0d path %0d granted %0.0f bytes in %0d cycles, below 99%% of %0.0f",
+                    f, p, got, window, expected));
+      end
+    end
+    begin
+      longint tightest = -1;
+      int tight_flow = 0;
+      for (int f = 0; f < FLOWS; f++)
+        if (tightest < 0 || score.flow[f].worst_margin < tightest) begin
+          tightest = score.flow[f].worst_margin;
+          tight_flow = f;
+        end
+      $display("[%0d] pacing: %0d grants in %0d cycles, lowest path share %0.4f of rate x interval (limit 0.99), least room under the bound %0d bytes (flow %0d)",
+               now(), grants, window, worst_share, tightest / TOKEN_ONE, tight_flow);
+    end
+    stop_background();
+    final_check();
+  endtask
+
+  // Doorbell taken to its first grant on gr_tvalid, engine idle
+  task test_latency();
+    int samples = 40;
+    for (int f = 0; f < 8; f++) start_flow(f * 8 + 1, f % 4 + 1, f % 2, 1024, 'hFFFFF);
+    cycles(200);
+    for (int i = 0; i < samples; i++) begin
+      int f = ($urandom_range(7)) * 8 + 1;
+      longint tick = score.next_tick(f, now());
+      longint count = score.latency_samples;
+      if (tick - now() < 40) wait_until(tick + 32);
+      doorbell(f, $urandom_range(1024, 1));
+      while (score.latency_samples == count) cycles(1);
+      cycles(150);
+    end
+    $display("[%0d] latency: worst %0d cycles over %0d doorbells (limit 24)", now(),
+             score.latency_worst, score.latency_samples);
+    expect_true(score.latency_worst <= 24, $sformatf(
+                "grant latency %0d cycles, above 24", score.latency_worst));
+    final_check();
+  endtask
+
+  // ------------------------------------------------------------------
+  // Test list
+  // ------------------------------------------------------------------
+
+  task run(string name);
+    test_name = name;
+    start_up();
+    $display("[%0d] %s starts", now(), name);
+    case (name)
+      "cc_smoke": test_smoke();
+      "cc_registers": begin
+        min_checks = 300;
+        test_registers();
+      end
+      "cc_reset": test_reset();
+      "cc_reset_traffic": test_reset_traffic();
+      "cc_errors": test_errors();
+      "cc_rate_table": test_rate_table();
+      "cc_increase": test_increase();
+      "cc_feedback_timing": test_feedback_timing();
+      "cc_paths_mss": test_paths_mss();
+      "cc_last_path": test_last_path();
+      "cc_doorbell_window": test_doorbell_window();
+      "cc_coupled_limit": test_coupled_limit();
+      "cc_disable_timeout": test_disable_timeout();
+      "cc_disable_queued": test_disable_queued();
+      "cc_queues": test_queues();
+      "cc_random": begin
+        min_checks = 2000;
+        test_random();
+      end
+      "cc_perf_many": test_perf_many();
+      "cc_perf_one": test_perf_one();
+      "cc_perf_pacing": test_perf_pacing();
+      "cc_latency": test_latency();
+      default: expect_true(0, $sformatf("no test named %s", name));
+    endcase
+  endtask
+endclass

@@ -1,0 +1,399 @@
+// Own checks of every grant, byte and counter
+
+class frb_cc_tb_flow;
+  int id;
+
+  // Configuration as written
+  logic [31:0] config_value;
+  logic [31:0] max_value;
+
+  // Configuration of the current enable
+  int paths;
+  bit fixed;
+  int mss;
+  longint max_rate;
+  longint rate;
+  bit enabled;
+  longint enable_cycle;
+  longint disable_cycle;
+  int epochs;
+
+  // Doorbells accepted since enable: take cycle and running sum
+  longint door_cycle[$];
+  longint door_sum[$];
+  longint accepted;
+  longint granted;
+  int applied_low;
+  bit lost_track;
+  bit frozen;
+  longint grants;
+  longint last_grant_time;
+  int window_choices;
+
+  // Pacing: bytes granted on each path and the least prefix term seen
+  longint path_bytes[PATHS];
+  longint path_floor[PATHS];
+  bit path_started[PATHS];
+  longint worst_margin;
+  longint window_bytes[PATHS];
+  longint path_grants[PATHS];
+
+  function new(int id);
+    this.id = id;
+    reset();
+  endfunction
+
+  function void reset();
+    config_value = {2'b00, CONFIG_MSS_RESET, 11'b0, 1'b0, 1'b0, CONFIG_PATHS_RESET};
+    max_value = 32'(MAX_RATE_RESET);
+    enabled = 0;
+    enable_cycle = -1;
+    disable_cycle = -1;
+    epochs = 0;
+    clear_bytes();
+  endfunction
+
+  function void clear_bytes();
+    door_cycle.delete();
+    door_sum.delete();
+    door_cycle.push_back(-1);
+    door_sum.push_back(0);
+    accepted = 0;
+    granted = 0;
+    applied_low = 0;
+    lost_track = 0;
+    frozen = 0;
+    grants = 0;
+    last_grant_time = -1;
+    worst_margin = -1;
+    for (int p = 0; p < PATHS; p++) begin
+      path_bytes[p] = 0;
+      path_floor[p] = 0;
+      path_started[p] = 0;
+      window_bytes[p] = 0;
+      path_grants[p] = 0;
+    end
+  endfunction
+
+  function bit enabled_in(longint t);
+    return enable_cycle >= 0 && t > enable_cycle && (enabled || t <= disable_cycle);
+  endfunction
+
+  function longint unsent();
+    return accepted - granted;
+  endfunction
+endclass
+
+typedef class frb_cc_tb_rates;
+
+class frb_cc_tb_score;
+  frb_cc_tb_flow flow[FLOWS];
+  frb_cc_tb_rates rates;
+  int errors;
+  int checks;
+
+  // Global registers as written
+  logic [31:0] param[logic [11:0]];
+  logic [31:0] irq_enable;
+  logic [31:0] state_select;
+
+  // Counters predicted from the ports
+  longint count_doorbells;
+  longint count_doorbell_drops;
+  longint count_grants;
+  longint count_granted_bytes;
+  longint count_kind[4];
+  longint count_feedback_drops;
+  bit counters_open;
+
+  // Grant order and timing
+  longint last_time;
+  longint grants_shown;
+  longint grant_shown_at;
+  longint window_low;
+  longint window_high;
+  longint window_grants;
+  int doorbells_in_window;
+  longint doorbell_cycle[FLOWS];
+  longint latency_worst;
+  longint latency_samples;
+  bit latency_armed[FLOWS];
+  longint latency_from[FLOWS];
+
+  function new();
+    for (int f = 0; f < FLOWS; f++) flow[f] = new(f);
+    reset();
+  endfunction
+
+  function void expect_true(bit condition, string message);
+    checks++;
+    if (!condition) begin
+      errors++;
+      $error("score: %s", message);
+    end
+  endfunction
+
+  function void reset();
+    foreach (flow[f]) flow[f].reset();
+    param.delete();
+    param[REG_PERIOD] = 32'(PERIOD_RESET);
+    param[REG_RATE_MIN] = 32'(RATE_MIN_RESET);
+    param[REG_LINE_RATE] = 32'(LINE_RATE_RESET);
+    param[REG_BURST] = 32'(BURST_RESET);
+    param[REG_RATE_AI] = 32'(RATE_AI_RESET);
+    param[REG_RATE_HAI] = 32'(RATE_HAI_RESET);
+    param[REG_RATE_INIT] = 32'(RATE_INIT_RESET);
+    param[REG_ALPHA_SHIFT] = 32'(ALPHA_SHIFT_RESET);
+    param[REG_RECOVERY_STEPS] = 32'(RECOVERY_RESET);
+    param[REG_BYTE_SHIFT] = 32'(BYTE_SHIFT_RESET);
+    param[REG_HOLD_TICKS] = 32'(HOLD_RESET);
+    irq_enable = 0;
+    state_select = 0;
+    count_doorbells = 0;
+    count_doorbell_drops = 0;
+    count_grants = 0;
+    count_granted_bytes = 0;
+    foreach (count_kind[k]) count_kind[k] = 0;
+    count_feedback_drops = 0;
+    counters_open = 0;
+    last_time = -1;
+    foreach (latency_armed[f]) latency_armed[f] = 0;
+  endfunction
+
+  function longint get(logic [11:0] addr);
+    return longint'(param[addr]);
+  endfunction
+
+  function int period_bits();
+    return int'(param[REG_PERIOD]);
+  endfunction
+
+  function longint tick_offset(int f);
+    return (longint'(1) << period_bits()) / FLOWS * f;
+  endfunction
+
+  // First tick of flow f at or after cycle t
+  function longint next_tick(int f, longint t);
+    longint period = longint'(1) << period_bits();
+    longint base = t - (t % period) + tick_offset(f);
+    if (base < t) base += period;
+    return base;
+  endfunction
+
+  function bit is_tick(int f, longint t);
+    longint period = longint'(1) << period_bits();
+    return (t % period) == tick_offset(f);
+  endfunction
+
+  function bit any_enabled();
+    foreach (flow[f]) if (flow[f].enabled) return 1;
+    return 0;
+  endfunction
+
+  // Doorbell taken in cycle t
+  function void doorbell(longint t, logic [63:0] data);
+    int f = int'(data[DB_FLOW_LSB+:FLOW_W]);
+    longint bytes = longint'(data[DB_BYTES_LSB+:32]);
+    frb_cc_tb_flow fl = flow[f];
+    count_doorbells++;
+    doorbell_cycle[f] = t;
+    if (bytes == 0 || !fl.enabled_in(t)) begin
+      count_doorbell_drops++;
+      return;
+    end
+
+    // The overflow check is made at application, so grants still in flight
+    // can make it open. A test sets frozen when its rate rules them out.
+    if (fl.unsent() + bytes > 64'hFFFF_FFFF) begin
+      if (!fl.frozen && fl.unsent() - longint'(GRANT_FIFO_DEPTH + DB_WINDOW) * fl.mss + bytes <= 64'hFFFF_FFFF
+          && !fl.lost_track) begin
+        $display("[%0d] score: flow %0d doorbell of %0d bytes may or may not overflow, byte checks of the flow stop",
+                 t, f, bytes);
+        fl.lost_track = 1;
+        counters_open = 1;
+      end
+      count_doorbell_drops++;
+      return;
+    end
+    fl.accepted += bytes;
+    fl.door_cycle.push_back(t);
+    fl.door_sum.push_back(fl.accepted);
+    if (!latency_armed[f] && fl.unsent() == bytes) begin
+      latency_armed[f] = 1;
+      latency_from[f] = t;
+    end
+  endfunction
+
+  // Feedback taken in cycle t
+  function void feedback(longint t, logic [15:0] data);
+    int f = int'(data[FB_FLOW_LSB+:FLOW_W]);
+    int p = int'(data[FB_PATH_LSB+:PATH_W]);
+    int kind = int'(data[FB_KIND_LSB+:2]);
+    frb_cc_tb_flow fl = flow[f];
+    if (!fl.enabled_in(t) || p >= fl.paths || kind == 0) begin
+      count_feedback_drops++;
+    end else begin
+      count_kind[kind]++;
+      if (rates != null) rates.observe(t, f, p, kind);
+    end
+  endfunction
+
+  // APB access completed in cycle done
+  function void apb(longint setup, longint done, bit write, logic [11:0] addr, logic [31:0] wdata,
+                    logic [3:0] strb, bit slverr);
+    logic [11:0] word = {addr[11:2], 2'b00};
+    logic [31:0] mask = strobe_mask(strb);
+    int f;
+    frb_cc_tb_flow fl;
+    if (!write || slverr) return;
+    if (param.exists(word)) begin
+      param[word] = (param[word] & ~mask) | (wdata & mask);
+      return;
+    end
+    if (word == REG_IRQ_ENABLE) irq_enable = (irq_enable & ~mask) | (wdata & mask);
+    if (word == REG_STATE_SELECT) state_select = (state_select & ~mask) | (wdata & mask);
+    if (word < REG_FLOW_BASE || word >= REG_FLOW_BASE + 12'(FLOWS * REG_FLOW_STRIDE)) return;
+    f = int'((word - REG_FLOW_BASE) / REG_FLOW_STRIDE);
+    fl = flow[f];
+    case (word[3:0])
+      REG_FLOW_CONFIG: fl.config_value = (fl.config_value & ~mask) | (wdata & mask);
+      REG_FLOW_MAX_RATE: fl.max_value = (fl.max_value & ~mask) | (wdata & mask);
+      REG_FLOW_CONTROL: begin
+        bit enable = strb[0] ? wdata[0] : fl.enabled;
+        if (enable && !fl.enabled) begin
+          fl.enabled = 1;
+          fl.enable_cycle = done;
+          fl.disable_cycle = -1;
+          fl.epochs++;
+          fl.paths = int'(fl.config_value[CONFIG_PATHS_LSB+:PATHS_W]);
+          fl.fixed = fl.config_value[CONFIG_FIXED_BIT];
+          fl.mss = int'(fl.config_value[CONFIG_MSS_LSB+:MSS_W]);
+          fl.max_rate = longint'(fl.max_value[RATE_W-1:0]);
+          fl.rate = min2(share(fl.max_rate, fl.paths), get(REG_LINE_RATE));
+          fl.clear_bytes();
+          latency_armed[f] = 0;
+          if (rates != null) rates.enable(f);
+        end else if (!enable && fl.enabled) begin
+          fl.enabled = 0;
+          fl.disable_cycle = done;
+          latency_armed[f] = 0;
+        end
+      end
+      default: ;
+    endcase
+  endfunction
+
+  // Grant first shown on gr_tvalid in cycle shown
+  function void grant_shown(longint shown, logic [GR_W-1:0] data);
+    int f = int'(data[GR_FLOW_LSB+:FLOW_W]);
+    int p = int'(data[GR_PATH_LSB+:PATH_W]);
+    longint length = longint'(data[GR_LENGTH_LSB+:MSS_W]);
+    longint byte_sequence = longint'(data[GR_SEQUENCE_LSB+:32]);
+    longint t = longint'(data[GR_TIME_LSB+:32]);
+    frb_cc_tb_flow fl = flow[f];
+    string what = $sformatf("grant of flow %0d path %0d length %0d sequence %0d time %0d shown in %0d",
+                            f, p, length, byte_sequence, t, shown);
+    grants_shown++;
+    grant_shown_at = shown;
+
+    // Order and timing of every grant
+    expect_true(t < shown, {what, ": TIME not before the cycle it shows"});
+    expect_true(t > last_time, $sformatf("%s: TIME not above the previous grant's %0d", what,
+                                         last_time));
+    last_time = t;
+    expect_true(fl.enabled_in(t), $sformatf("%s: flow not enabled at TIME (enabled %0d, disabled %0d)",
+                                            what, fl.enable_cycle, fl.disable_cycle));
+    expect_true(!is_tick(f, t), {what, ": TIME is a tick of the flow"});
+    expect_true(p < fl.paths, $sformatf("%s: path outside K = %0d", what, fl.paths));
+    expect_true(length >= 1 && length <= fl.mss, $sformatf("%s: LENGTH outside 1 to MSS %0d", what,
+                                                           fl.mss));
+    if (latency_armed[f]) begin
+      longint latency = shown - latency_from[f];
+      latency_armed[f] = 0;
+      if (latency > latency_worst) latency_worst = latency;
+      latency_samples++;
+    end
+    if (t >= window_low && t < window_high) begin
+      window_grants++;
+      fl.window_bytes[p] += length;
+    end
+    fl.grants++;
+    fl.path_grants[p]++;
+    fl.last_grant_time = t;
+    if (fl.lost_track) return;
+
+    // Byte accounting: the sequence, and a length that some set of applied
+    // doorbells explains
+    expect_true(byte_sequence == (fl.granted & 64'hFFFF_FFFF), $sformatf(
+                "%s: SEQUENCE expected %0d", what, fl.granted & 64'hFFFF_FFFF));
+    begin
+      int low = fl.applied_low;
+      int high = fl.door_sum.size() - 1;
+      int found = -1;
+      for (int k = 1; k <= high; k++) if (fl.door_cycle[k] <= t - DB_WINDOW && k > low) low = k;
+      for (int k = low; k <= high; k++) begin
+        longint available = fl.door_sum[k] - fl.granted;
+        if ((length < fl.mss && available == length) || (length == fl.mss && available >= length)) begin
+          found = k;
+          break;
+        end
+      end
+      expect_true(found >= 0, $sformatf(
+                  "%s: no set of applied doorbells gives this LENGTH (MSS %0d, unsent %0d to %0d)",
+                  what, fl.mss, fl.door_sum[low] - fl.granted, fl.door_sum[high] - fl.granted));
+      if (found >= 0) begin
+        if (found < high && fl.door_cycle[high] > t - DB_WINDOW) fl.window_choices++;
+        fl.applied_low = found;
+      end
+    end
+    fl.granted += length;
+
+    // Pacing bound in fixed-rate mode
+    if (fl.fixed) begin
+      longint rate = fl.rate;
+      longint start_term = fl.path_bytes[p] * TOKEN_ONE - rate * t;
+      longint after;
+      longint bound;
+      if (!fl.path_started[p] || start_term < fl.path_floor[p]) fl.path_floor[p] = start_term;
+      fl.path_started[p] = 1;
+      fl.path_bytes[p] += length;
+      after = fl.path_bytes[p] * TOKEN_ONE - rate * t;
+      bound = fl.path_floor[p] + rate + (get(REG_BURST) + fl.mss) * TOKEN_ONE;
+      if (fl.worst_margin < 0 || bound - after < fl.worst_margin) fl.worst_margin = bound - after;
+      expect_true(after < bound, $sformatf(
+                  "%s: path bytes over an interval reach the pacing bound of rate %0d, burst %0d, MSS %0d by %0d bytes",
+                  what, rate, get(REG_BURST), fl.mss, (after - bound) / TOKEN_ONE + 1));
+    end
+  endfunction
+
+  function void grant_taken(logic [GR_W-1:0] data);
+    count_grants++;
+    count_granted_bytes += longint'(data[GR_LENGTH_LSB+:MSS_W]);
+  endfunction
+
+  // Every enabled flow has had its doorbell bytes granted
+  function bit drained();
+    foreach (flow[f]) if (flow[f].enabled && !flow[f].lost_track && flow[f].unsent() != 0) return 0;
+    return 1;
+  endfunction
+
+  function longint bytes_left();
+    longint total = 0;
+    foreach (flow[f]) if (flow[f].enabled) total += flow[f].unsent();
+    return total;
+  endfunction
+
+  function longint counter(int index);
+    case (index)
+      0: return count_doorbells;
+      1: return count_doorbell_drops;
+      2: return count_grants;
+      3: return count_granted_bytes;
+      4: return count_kind[1];
+      5: return count_kind[2];
+      6: return count_kind[3];
+      7: return count_feedback_drops;
+      default: return -1;
+    endcase
+  endfunction
+endclass
