@@ -1369,18 +1369,24 @@ static void resolve_length(flow_t *f, const event_t *e) {
   int count = 0;
   uint32_t mss = flow_mss(f);
   int64_t t = e->cycle;
-  uint64_t least = 0;
+  uint32_t allowed[8];
+  int choices = 0;
 
   for (int h = 0; h < f->hyps; h++) {
     hyp_t hyp = f->hyp[h];
     while (hyp.applied < f->pending_count && f->pending[hyp.applied].cycle + DB_WINDOW <= t)
       hyp_apply(&hyp, f);
-    if (h == 0) least = hyp.unsent;
     for (;;) {
-      if (hyp.unsent > 0 && (uint64_t)e->length == (hyp.unsent < mss ? hyp.unsent : mss)) {
+      uint32_t length = (uint32_t)(hyp.unsent < mss ? hyp.unsent : mss);
+      if (hyp.unsent > 0 && e->length == length) {
         hyp_t taken = hyp;
         taken.unsent -= e->length;
         hyp_add(list, &count, &taken);
+      }
+      if (hyp.unsent > 0 && choices < 8) {
+        int seen = 0;
+        for (int i = 0; i < choices; i++) seen |= allowed[i] == length;
+        if (!seen) allowed[choices++] = length;
       }
       if (hyp.applied < f->pending_count && f->pending[hyp.applied].cycle < t)
         hyp_apply(&hyp, f);
@@ -1392,9 +1398,14 @@ static void resolve_length(flow_t *f, const event_t *e) {
   checked();
   if (count == 0) {
     hyp_t hyp = f->hyp[0];
-    mismatch("grant of flow %d at TIME %lld has LENGTH %u, expected %u with MSS %u and %llu bytes unsent%s",
-             e->flow, (long long)t, e->length, (uint32_t)(least < mss ? least : mss), mss,
-             (unsigned long long)least, f->pending_count ? " or more from doorbells in the window" : "");
+    char expected[96] = "no grant, with no bytes unsent";
+    if (choices > 0) {
+      int used = snprintf(expected, sizeof expected, "%s%u", choices > 1 ? "one of " : "", allowed[0]);
+      for (int i = 1; i < choices && used < (int)sizeof expected; i++)
+        used += snprintf(expected + used, sizeof expected - (size_t)used, ", %u", allowed[i]);
+    }
+    mismatch("grant of flow %d at TIME %lld has LENGTH %u, expected %s", e->flow, (long long)t, e->length,
+             expected);
 
     /* Carry on from the first history with every window doorbell applied */
     while (hyp.applied < f->pending_count && f->pending[hyp.applied].cycle < t) hyp_apply(&hyp, f);
