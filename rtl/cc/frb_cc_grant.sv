@@ -31,8 +31,6 @@ module frb_cc_grant
   logic   [ INDEX_W-1:0] read_index_q;
   logic   [ INDEX_W-1:0] write_index;
   logic   [  FLOW_W-1:0] flows_q      [GRANT_FIFO_DEPTH];
-  logic                  taken_q;
-  logic   [   MSS_W-1:0] length_q;
 
   // Decided grants wait here; a pass reserves its place before it decides
   frb_fifo #(
@@ -113,19 +111,7 @@ module frb_cc_grant
   end
 
   // Count grants taken on the stream
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      taken_q  <= 1'b0;
-      length_q <= '0;
-    end else begin
-      taken_q <= out_fire;
-      if (out_fire) begin
-        length_q <= head.length;
-      end
-    end
-  end
-
-  assign grant_regs_taken  = taken_q;
-  assign grant_regs_length = length_q;
+  assign grant_regs_taken  = out_fire;
+  assign grant_regs_length = head.length;
 
 endmodule

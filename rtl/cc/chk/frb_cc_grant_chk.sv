@@ -24,15 +24,13 @@ module frb_cc_grant_chk
 
   localparam int INDEX_W = (GRANT_FIFO_DEPTH > 1) ? $clog2(GRANT_FIFO_DEPTH) : 1;
 
-  grant_t                shadow_q     [GRANT_FIFO_DEPTH];
+  grant_t                shadow_q    [GRANT_FIFO_DEPTH];
   logic   [ INDEX_W-1:0] head_q;
   logic   [ INDEX_W-1:0] tail_q;
   logic   [CREDIT_W-1:0] count_q;
   logic   [CREDIT_W-1:0] reserved_q;
-  logic   [CREDIT_W-1:0] per_flow_q   [           FLOWS];
+  logic   [CREDIT_W-1:0] per_flow_q  [           FLOWS];
   logic                  out_fire;
-  logic                  out_fire_q;
-  logic   [   MSS_W-1:0] out_length_q;
   logic                  pushed_q;
   logic   [  TIME_W-1:0] last_time_q;
   logic   [    GR_W-1:0] head_packed;
@@ -52,14 +50,12 @@ module frb_cc_grant_chk
   // Own copy of the grants, the reservations and a count for every flow
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      head_q       <= '0;
-      tail_q       <= '0;
-      count_q      <= '0;
-      reserved_q   <= '0;
-      out_fire_q   <= 1'b0;
-      out_length_q <= '0;
-      pushed_q     <= 1'b0;
-      last_time_q  <= '0;
+      head_q      <= '0;
+      tail_q      <= '0;
+      count_q     <= '0;
+      reserved_q  <= '0;
+      pushed_q    <= 1'b0;
+      last_time_q <= '0;
       for (int f = 0; f < FLOWS; f++) begin
         per_flow_q[f] <= '0;
       end
@@ -80,10 +76,6 @@ module frb_cc_grant_chk
         per_flow_q[f] <= per_flow_q[f] +
             CREDIT_W'(pipe_grant_valid && (32'(pipe_grant_entry.flow) == f)) -
             CREDIT_W'(out_fire && (32'(shadow_q[head_q].flow) == f));
-      end
-      out_fire_q <= out_fire;
-      if (out_fire) begin
-        out_length_q <= shadow_q[head_q].length;
       end
     end
   end
@@ -146,11 +138,11 @@ module frb_cc_grant_chk
 
   // Counts
   a_taken_count :
-  assert property (@(posedge clk) disable iff (!rst_n) grant_regs_taken == out_fire_q);
+  assert property (@(posedge clk) disable iff (!rst_n) grant_regs_taken == out_fire);
 
   a_taken_length :
   assert property (@(posedge clk) disable iff (!rst_n)
-    grant_regs_taken |-> grant_regs_length == out_length_q);
+    grant_regs_taken |-> grant_regs_length == shadow_q[head_q].length);
 
   // Cover points
   c_grant_fifo_full :
