@@ -63,9 +63,11 @@ module tb_cc;
   frb_cc_tb_tests env;
 
   // Hand every transfer at the ports to the model and the scoreboard, in a
-  // fixed order each cycle: doorbell, feedback, APB, grant
+  // fixed order each cycle: doorbell, feedback, APB, grant. The model takes
+  // a grant when it leaves, with the cycle in which it first showed.
   bit in_reset = 1'b0;
   bit grant_pending = 1'b0;
+  longint grant_shown = 0;
   longint apb_setup = 0;
   always @(posedge clk) begin
     if (bus.rst_n !== 1'b1) begin
@@ -76,6 +78,7 @@ module tb_cc;
       in_reset = 1'b1;
       grant_pending = 1'b0;
       cycle_now = 0;
+      last_progress = 0;
     end else if (env != null) begin
       in_reset = 1'b0;
       if (bus.db_tvalid === 1'b1 && bus.db_tready === 1'b1) begin
@@ -97,16 +100,19 @@ module tb_cc;
                       bus.pslverr);
       end
       if (bus.gr_tvalid === 1'b1 && !grant_pending) begin
-        frb_cc_model_grant(32'(cycle_now), bus.gr_tdata[31:0], bus.gr_tdata[63:32],
-                           bus.gr_tdata[95:64], bus.gr_tdata[127:96]);
         env.score.grant_shown(cycle_now, bus.gr_tdata);
+        grant_shown = cycle_now;
         grant_pending = 1'b1;
       end
       if (bus.gr_tvalid === 1'b1 && bus.gr_tready === 1'b1) begin
+        frb_cc_model_grant(32'(grant_shown), bus.gr_tdata[31:0], bus.gr_tdata[63:32],
+                           bus.gr_tdata[95:64], bus.gr_tdata[127:96]);
         env.score.grant_taken(bus.gr_tdata);
         grant_pending = 1'b0;
         last_progress = cycle_now;
       end
+      frb_cc_model_cycle(32'(cycle_now));
+      env.rates.cycle_end(cycle_now);
       cycle_now++;
     end
   end
@@ -144,9 +150,9 @@ module tb_cc;
     env.run(name);
     failures = env.total_errors();
     checks = env.total_checks();
-    $display("[%0d] %s: %0d own checks (floor %0d), %0d grants, %0d doorbells, %0d feedback, %0d APB transfers, %0d model errors",
-             now(), name, checks, env.min_checks, env.score.grants_shown, env.db.sent, env.fb.sent,
-             env.apb.transfers, frb_cc_model_errors());
+    $display("[%0d] %s: %0d own checks (floor %0d), %0d model checks, %0d grants, %0d doorbells, %0d feedback, %0d APB transfers, %0d model errors",
+             now(), name, checks, env.min_checks, frb_cc_model_checks(), env.score.grants_shown,
+             env.db.sent, env.fb.sent, env.apb.transfers, frb_cc_model_errors());
     if (checks < env.min_checks) begin
       $error("%s made %0d checks, below its floor of %0d", name, checks, env.min_checks);
       failures++;

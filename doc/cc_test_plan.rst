@@ -1,0 +1,490 @@
+==================================================
+Fribourg-LLC congestion-control engine test plan
+==================================================
+
+The congestion-control engine is verified at its ports. The top-level
+testbench ``tb_cc`` drives ``frb_cc`` through the doorbell, feedback and
+grant streams and the APB port. A C reference model predicts every grant's
+path and length and every register read from the transfers that it sees, and
+the testbench adds checks of its own on the bytes of each flow, the pacing
+bound, the counters and the port protocol. The model and the tests are
+written from *Fribourg-LLC congestion-control engine interface* alone,
+without the engine's internal structure. Every test is self-checking and is
+listed with its seed in ``dv/cc/tests.txt``, and ``make test`` runs all of
+them in the simulator and in Verilator.
+
+How the testbench works
+=======================
+
+Time and the order of reports
+-----------------------------
+
+The testbench keeps the engine's time counter as the ports show it. The
+counter is zero while ``rst_n`` is low and advances at every rising edge at
+which ``rst_n`` is high, so a transfer whose handshake completes at the edge
+that ends cycle n is taken in cycle n. Reset is asserted at a random point of
+a cycle and released a quarter of a cycle after a rising edge. The agents
+drive the inputs at falling edges and sample the handshakes at rising edges,
+so stimulus queued during reset is presented in cycle 0.
+
+At every rising edge out of reset the port observer reports, in this order,
+the doorbell taken, the feedback taken, the APB access that completes (with
+its setup cycle), and the grant taken on ``gr`` (with the cycle in which it
+first showed on ``gr_tvalid``). It then reports the cycle itself, so that the
+model can go ahead with checks that it holds back. The model is reset
+whenever ``rst_n`` is seen low.
+
+Reference model
+---------------
+
+The model (``dv/model/frb_cc_model.c``) holds every flow's configuration,
+unsent bytes, sequence, tokens and rate state, the global registers, the
+counters and the tick schedule. It checks each grant's flow, path, length
+and sequence against the doorbells applied before its ``TIME``, each
+register read and each ``apb_pslverr``. Inside the doorbell window D it
+follows every set of applied doorbells that the grants seen so far allow.
+``frb_cc_model_expected_rate`` returns Rc or Rt of a path as the model
+holds it, and the tests compare the ``STATE_RATE_CURRENT`` and
+``STATE_RATE_TARGET`` reads with it. At the end of each test the model is
+told whether the engine was drained, and it then checks that no applied byte
+of an enabled flow is left ungranted.
+
+Checks of the testbench
+-----------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Check
+     - What it requires
+   * - Grant order
+     - ``TIME`` rises strictly over all grants, lies before the cycle in
+       which the grant first shows, is never a tick of the grant's flow, and
+       lies after the enabling write and no later than the disabling write
+       of the flow. ``PATH`` is below K and ``LENGTH`` is from 1 to MSS.
+   * - Bytes of each flow
+     - ``SEQUENCE`` equals the bytes granted since enable, modulo 2^32. A
+       ``LENGTH`` below MSS must equal the doorbell bytes of some number of
+       applied doorbells less the bytes granted, and a ``LENGTH`` of MSS
+       needs at least MSS of them. Every doorbell taken 8 or more cycles
+       before the grant's ``TIME`` counts as applied, and so does every
+       doorbell that an earlier grant showed to be applied. When a test
+       drains the engine, every byte of the accepted doorbells of each
+       enabled flow must have been granted.
+   * - Pacing bound
+     - For every path of a fixed-rate flow and every pair of its grants at
+       ``TIME`` t0 and t1, the bytes of the grants from t0 to t1 stay below
+       Rc x (t1 - t0 + 1) x 2^-12 + ``BURST`` + MSS, with Rc = min(share(M,
+       K), ``LINE_RATE``) from the registers as written. The check runs on
+       every grant of every test.
+   * - Counters
+     - ``CNT_DOORBELLS``, ``CNT_DOORBELL_DROPS``, ``CNT_GRANTS``,
+       ``CNT_GRANTED_BYTES``, ``CNT_CNPS``, ``CNT_LOSSES``, ``CNT_TIMEOUTS``
+       and ``CNT_FEEDBACK_DROPS`` equal the testbench's own counts at the end
+       of every test, with the engine idle. ``CNT_CUTS`` and
+       ``CNT_PATHS_DOWN`` are checked by the model, and by the testbench in
+       ``cc_rate_table``.
+   * - ``FLOW_STATUS`` and ``irq``
+     - At the end of every test each flow's ``ENABLED`` matches the writes,
+       ``BUSY`` is clear, no path at or above K is up, and ``irq`` equals the
+       OR of ``IRQ_STATUS`` and ``IRQ_ENABLE``.
+   * - APB wait states
+     - Accesses that do not go through the event pipeline, and
+       ``FLOW_CONTROL`` writes of ``ENABLE`` = 0, complete without wait
+       states. The others complete within 64 cycles of their setup cycle, or
+       of cycle 80 when they start while the engine clears its state.
+   * - Port checker
+     - Assertions on quiet outputs in reset, known outputs, ``fb_tready``
+       high out of reset, ``gr_tvalid`` and ``gr_tdata`` held until taken,
+       ``apb_prdata`` zero and ``apb_pslverr`` low outside a completing
+       cycle, reserved grant bits zero and ``LENGTH`` in range.
+
+The overflow of a doorbell is decided when it is applied. The testbench
+decides it when the doorbell is taken, from the bytes granted so far, and
+stops its byte checks of a flow where a grant still in flight could change
+the answer. Only ``cc_errors`` makes doorbells overflow, on a flow whose rate
+rules out a grant in flight.
+
+Rates worked out in the testbench
+---------------------------------
+
+For flows without traffic the testbench also works out every rate itself,
+from the rate table, the increase step, the coupled limit with its rotating
+first path, and enable. It applies the feedback taken two or more cycles
+before each tick and keeps the rest for the next one. Where a test keeps a
+path granting far more than 2^``BYTE_SHIFT`` bytes in every period, it lets j
+rise with i. ``cc_rate_table``, ``cc_increase``, ``cc_feedback_timing``,
+``cc_coupled_limit`` and ``cc_disable_timeout`` compare Rc, Rt, alpha,
+``UP``, the hold count, i and j of every path with these values as well as
+with the model. Each rate read is made at least 160 cycles before the next
+tick of its flow, so that it is decided.
+
+Agents
+------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Agent
+     - What it does
+   * - Doorbell and feedback drivers
+     - Send queued transfers with random gaps and hold each until it is
+       taken. A transfer can be given the cycle from which it may be
+       presented, which places it exactly when the driver is idle.
+   * - Grant sink
+     - Drives ``gr_tready`` always high, at random with a set share, in
+       bursts of ready and stall, or held low
+   * - APB manager
+     - Runs one access at a time with ``apb_pstrb`` and random ``apb_pprot``,
+       checks the wait states and waits for ``rst_n`` before it starts
+   * - Port observer
+     - Reports every transfer to the model and to the scoreboard in the
+       order above
+   * - Port checker
+     - The assertions listed above
+
+Start state, watchdog and verdict
+---------------------------------
+
+Every test starts the design's flops and memories from random values and
+gives reset a falling edge before the first clock edge. The testbench stops
+a test after 40,000 cycles with no transfer at any port and no APB access,
+after 1,500,000 cycles in all, or after more than 30 errors. A test prints
+``TEST PASSED`` only when the model reports no mismatch, none of the
+testbench's checks failed, and it made at least as many checks of its own as
+its floor: 2,000 for ``cc_random_*``, 300 for ``cc_registers`` and 100 for
+every other test.
+
+What is tested where
+====================
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Feature or rule
+     - Tests
+   * - Doorbells, grants, sequence and lengths
+     - Every test with traffic
+   * - K = 1 to 4, MSS 64 and 9,216, grant path choice
+     - ``cc_paths_mss``, ``cc_perf_pacing``, ``cc_random_*``
+   * - Register reset values, ranges, refusals, reserved bits, byte
+       strobes, unmapped and read-only addresses, address bits 1:0
+     - ``cc_registers``
+   * - ``FLOW_CONFIG``, ``FLOW_MAX_RATE`` and enable refused while enabled
+       or ``BUSY``, or with M below K x ``RATE_MIN``
+     - ``cc_registers``, ``cc_disable_queued``, ``cc_random_*``
+   * - Global parameters refused while a flow is enabled, others taken at
+       any time
+     - ``cc_registers``, ``cc_random_*``
+   * - Every row of the rate table, in DCQCN and fixed-rate mode
+     - ``cc_rate_table``, ``cc_last_path``, ``cc_random_*``
+   * - Fast recovery, additive and hyper increase
+     - ``cc_increase``, ``cc_coupled_limit``
+   * - Feedback taken at τ - 3 to τ + 1 around a tick
+     - ``cc_feedback_timing``, ``cc_random_*``
+   * - Coupled limit, negative headroom, rotation of the first path
+     - ``cc_coupled_limit``, ``cc_random_*``
+   * - Every error case of the specification, counters and interrupt bits
+     - ``cc_errors``, ``cc_registers``, ``cc_random_*``
+   * - Doorbells and feedback in every cycle across an enable and a disable
+     - ``cc_errors``
+   * - Reset alone, under traffic, and a doorbell, a feedback and an APB
+       access in cycle 0
+     - ``cc_reset``, ``cc_reset_traffic``, ``cc_random_*``
+   * - Grant backpressure, full grant FIFO, full doorbell queue
+     - ``cc_queues``, ``cc_disable_queued``, ``cc_random_*``
+   * - Enable and disable in mid-traffic
+     - ``cc_disable_queued``, ``cc_random_*``
+   * - Parameter changes in mid-traffic
+     - ``cc_random_*``
+   * - Pacing bound
+     - Every test with a fixed-rate flow, ``cc_perf_pacing``
+
+Tests
+=====
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Test
+     - What it does
+   * - ``cc_smoke``
+     - One DCQCN flow and two fixed-rate flows (K = 2 and 4) take 30
+       doorbells of random sizes and drain
+   * - ``cc_registers``
+     - Reads every register's reset value and checks ``TIME`` against the
+       setup cycle. Writes read-only and unmapped addresses, every
+       parameter below, at and above its range, ``RATE_MIN`` against
+       ``LINE_RATE``, reserved bits of the registers whose field widths the
+       specification gives, and partial strobes that make a merged value
+       legal or out of range. Then checks the rules of enabled flows, M
+       below K x ``RATE_MIN`` for configuration and enable, and the
+       interrupt bits, their clearing and the ``irq`` level
+   * - ``cc_reset``
+     - Resets the engine while idle after programming it and reads every
+       register back. Then resets it five more times, each with a doorbell
+       and a feedback queued and an APB access (``ID``, ``IRQ_ENABLE``,
+       ``FLOW_STATUS``, ``FLOW_CONFIG`` or ``TIME``) started in cycle 0
+   * - ``cc_reset_traffic``
+     - Four rounds of traffic on six flows with feedback and grant
+       backpressure (one with grants stalled), each cut by reset at a random
+       point, followed by cycle-0 stimulus or a register check
+   * - ``cc_errors``
+     - Doorbells of zero bytes and for disabled flows, a doorbell that
+       overflows the unsent bytes by one byte and one that fills them to
+       2^32 - 1, feedback for a disabled flow, a path at or above K and kind
+       0, ``PATH_DOWN``, and doorbells and feedback in every cycle across
+       an enable and a disable
+   * - ``cc_rate_table``
+     - CNP, LOSS, TIMEOUT and no feedback on the four paths of a DCQCN flow,
+       a second cut, LOSS over CNP, a TIMEOUT on a path that is down, the
+       hold-down and the path coming back, and CNP, LOSS and TIMEOUT on a
+       fixed-rate flow. Checks ``CNT_CUTS`` and ``CNT_PATHS_DOWN``
+   * - ``cc_increase``
+     - Quiet steps without traffic (fast, then additive), a cut, then quiet
+       steps with traffic (fast, additive, hyper), on K = 1 and K = 3
+   * - ``cc_feedback_timing``
+     - CNP and TIMEOUT taken at τ - 3, τ - 2, τ - 1, τ and τ + 1 of a tick,
+       and LOSS around the ticks of a second flow
+   * - ``cc_paths_mss``
+     - K = 1, 2, 3 and 4 with MSS 64, 1,500 and 9,216, DCQCN and fixed
+       rate, random backpressure, and every path of each flow granted
+   * - ``cc_last_path``
+     - Both paths of a K = 2 flow and the one path of a K = 1 flow time out
+       with bytes waiting. No grant may follow until the hold-down ends,
+       and the paths come back at ``RATE_MIN`` and at the share
+   * - ``cc_doorbell_window``
+     - A doorbell of 4,000 bytes is taken from 12 cycles before to 6 cycles
+       after the decision time of a grant of the last 100 bytes of its flow
+       (MSS 1,500), and the test requires that both lengths occur
+   * - ``cc_coupled_limit``
+     - K = 2, maximum 1,000, ``RATE_MIN`` 10, path 1 timed out while path 0
+       climbs to the maximum, path 1 back at ``RATE_MIN`` above it, then a
+       cut of path 0, checked rate by rate at 12 ticks
+   * - ``cc_disable_timeout``
+     - A TIMEOUT on path 2 of flow 3, then a disable and an enable before
+       its tick (twice) and with the tick in between (once)
+   * - ``cc_disable_queued``
+     - A flow is disabled with grants queued behind a stalled sink. It must
+       stay ``BUSY``, refuse enable and configuration, drop its doorbells
+       and feedback, let its grants leave and become idle
+   * - ``cc_queues``
+     - Sixteen flows fill the grant FIFO behind a stalled sink, then
+       doorbells back to back fill the doorbell queue under bursty and
+       sparse backpressure
+   * - ``cc_random_1`` to ``_4``
+     - Three rounds each. A round draws the global parameters and 4 to 16
+       flows with any K, MSS, mode and maximum, and runs doorbells of random
+       sizes, doorbells a few cycles after a grant of their flow, storms of
+       CNP, LOSS, TIMEOUT and kind 0 (some aimed just before a tick),
+       changing backpressure, refused writes, parameter changes, state
+       reads, and disables and enables. One round, drawn from the seed, is
+       cut by reset under traffic with a doorbell and a read in cycle 0.
+       The others drain with fast recovery and disable their flows
+   * - ``cc_perf_many``, ``cc_perf_one``, ``cc_perf_pacing``,
+       ``cc_latency``
+     - See Performance
+
+Cases of the design review
+==========================
+
+.. list-table::
+   :header-rows: 1
+   :widths: 55 45
+
+   * - Case
+     - Tests
+   * - One flow alone must still get a grant every eight cycles, although
+       its row cannot be read again until its previous pass is written back
+     - ``cc_perf_one``, ``cc_perf_pacing`` (two flows at 0.12 grants a
+       cycle)
+   * - A grant pass and a tick of the same flow must not overlap, and no
+       grant may carry the ``TIME`` of its flow's tick
+     - Every test (grant order check), ``cc_feedback_timing``,
+       ``cc_rate_table``, ``cc_random_*``
+   * - A doorbell taken while a grant attempt of its flow is in flight may
+       be applied before or after it, and the model must tell which from the
+       grant's length
+     - ``cc_doorbell_window``, ``cc_random_*``
+   * - A path back at ``RATE_MIN`` takes the sum of Rc above the flow's
+       maximum, and the headroom must then count as zero without lowering a
+       rate
+     - ``cc_coupled_limit``, ``cc_random_*``
+   * - A TIMEOUT recorded before a disable must not take the path down at
+       a tick after the flow is enabled again
+     - ``cc_disable_timeout``
+
+Performance
+===========
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 25 30
+
+   * - Target
+     - Limit
+     - Test
+   * - Grant rate with sixteen ready fixed-rate flows at the top rate, MSS
+       64, a doorbell and a feedback every eight cycles
+     - at least one grant every two cycles
+     - ``cc_perf_many``
+   * - Grant rate of one flow alone, MSS 64, K = 4 and K = 1
+     - at least one grant every eight cycles
+     - ``cc_perf_one``
+   * - Bytes granted on each path of 64 fixed-rate flows with four paths
+       over 100,000 cycles
+     - at least 99% of Rc x I x 2^-12, and below the pacing bound
+     - ``cc_perf_pacing``
+   * - Doorbell taken to its first grant on ``gr_tvalid``, engine idle,
+       tokens available
+     - at most 24 cycles
+     - ``cc_latency``
+
+``cc_perf_many`` counts the grants whose ``TIME`` lies in a window of 8,000
+cycles and requires every flow to hold unsent bytes at its end.
+``cc_perf_one`` keeps the flow at least 32 segments ahead and counts the
+same way. ``cc_perf_pacing`` gives two flows MSS 2,048 and 0.12 grants a
+cycle and the others MSS 1,024 to 9,216 and 0.0005 to 0.004 grants a cycle,
+checks that their sum stays below 0.5, and keeps every flow at least four
+segments ahead. ``cc_latency`` takes 40 doorbells of up to one MSS on eight
+idle flows, none within 32 cycles of its flow's tick, 150 cycles apart. Each
+test prints its figures and fails on a miss.
+
+Cover points
+============
+
+Each point below is a ``cover property`` with exactly this name in a bound
+checker of ``rtl/cc/chk``. The last column names the tests expected to hit
+it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 42 28
+
+   * - Point
+     - What it shows
+     - Tests
+   * - ``c_tick_timeout``
+     - A tick takes an up path with a TIMEOUT recorded down
+     - ``cc_rate_table``, ``cc_last_path``, ``cc_errors``,
+       ``cc_random_*``
+   * - ``c_tick_hold``
+     - A tick counts down the hold of a path that is down and stays down
+     - ``cc_rate_table``, ``cc_last_path``, ``cc_coupled_limit``
+   * - ``c_tick_come_back``
+     - A tick brings a path back up at the end of its hold-down
+     - ``cc_rate_table``, ``cc_last_path``, ``cc_coupled_limit``,
+       ``cc_random_*``
+   * - ``c_tick_loss``
+     - A tick makes a cut after a LOSS in DCQCN mode
+     - ``cc_rate_table``, ``cc_feedback_timing``, ``cc_random_*``
+   * - ``c_tick_cnp``
+     - A tick makes a cut after a CNP in DCQCN mode
+     - ``cc_rate_table``, ``cc_feedback_timing``, ``cc_increase``,
+       ``cc_random_*``
+   * - ``c_tick_quiet``
+     - A tick takes the quiet step in DCQCN mode
+     - ``cc_rate_table``, ``cc_increase``, ``cc_coupled_limit``
+   * - ``c_tick_fixed``
+     - A tick leaves a path of a fixed-rate flow unchanged
+     - ``cc_rate_table``, ``cc_last_path``, ``cc_perf_pacing``
+   * - ``c_increase_fast``
+     - An increase step in fast recovery
+     - ``cc_increase``, ``cc_rate_table``
+   * - ``c_increase_additive``
+     - An additive increase step
+     - ``cc_increase``, ``cc_coupled_limit``
+   * - ``c_increase_hyper``
+     - A hyper increase step
+     - ``cc_increase``
+   * - ``c_limit_binding``
+     - The coupled limit lowers an increase
+     - ``cc_coupled_limit``, ``cc_random_*``
+   * - ``c_limit_negative_headroom``
+     - The sum of the up paths' Rc lies above the maximum at a step
+     - ``cc_coupled_limit``
+   * - ``c_grant_paths_1``
+     - A grant of a flow with K = 1
+     - ``cc_paths_mss``, ``cc_perf_one``
+   * - ``c_grant_paths_4``
+     - A grant of a flow with K = 4
+     - ``cc_paths_mss``, ``cc_perf_pacing``
+   * - ``c_grant_mss_64``
+     - A grant of a flow with MSS 64
+     - ``cc_paths_mss``, ``cc_perf_many``
+   * - ``c_grant_mss_9216``
+     - A grant of a flow with MSS 9,216
+     - ``cc_paths_mss``, ``cc_perf_pacing``
+   * - ``c_tokens_at_cap``
+     - A refill clipped by the burst size
+     - ``cc_latency``, ``cc_paths_mss``, ``cc_perf_pacing``
+   * - ``c_tokens_negative``
+     - A grant leaves its path's tokens below zero
+     - ``cc_doorbell_window``, ``cc_perf_pacing``, ``cc_smoke``
+   * - ``c_no_path_up``
+     - A flow is left with no path up
+     - ``cc_last_path``
+   * - ``c_doorbell_grant``
+     - A doorbell's own pass decides a grant
+     - ``cc_latency``, ``cc_smoke``
+   * - ``c_overflow_drop``
+     - A doorbell is dropped because it would overflow the unsent bytes
+     - ``cc_errors``
+   * - ``c_feedback_applied_last``
+     - Feedback taken at τ - 2 is applied by the tick at τ
+     - ``cc_feedback_timing``
+   * - ``c_feedback_deferred``
+     - Feedback taken at τ - 1 is applied by the next tick
+     - ``cc_feedback_timing``
+   * - ``c_enable_clears_timeout``
+     - An enable clears a TIMEOUT recorded before it
+     - ``cc_disable_timeout``
+   * - ``c_doorbell_queue_full``
+     - The doorbell queue is full and ``db_tready`` is low
+     - ``cc_queues``
+   * - ``c_disable_with_grants_queued``
+     - A flow is disabled while grants of it wait in the grant FIFO
+     - ``cc_disable_queued``, ``cc_random_*``
+   * - ``c_attempt_blocked_by_doorbell``
+     - A grant attempt waits while a doorbell takes the pipeline slot
+     - ``cc_queues``, ``cc_perf_many``
+   * - ``c_grant_fifo_full``
+     - The grant FIFO is full
+     - ``cc_queues``, ``cc_disable_queued``
+   * - ``c_doorbell_in_window``
+     - A doorbell meets a grant of its flow within the window D
+     - ``cc_doorbell_window``, ``cc_random_*``
+   * - ``c_reset_under_traffic``
+     - Reset is asserted with doorbells queued or grants in the engine
+     - ``cc_reset_traffic``, ``cc_random_*``
+   * - ``c_doorbell_first_cycle``
+     - A doorbell is taken in cycle 0 after reset
+     - ``cc_reset``, ``cc_reset_traffic``
+   * - ``c_apb_first_cycle``
+     - An APB access has its setup phase in cycle 0 after reset
+     - ``cc_reset``, ``cc_reset_traffic``
+
+The points are declared by the checkers of the engine. The test names in the
+last column are the ones whose traffic is meant to cause each event, and they
+have not been checked against a coverage run.
+
+Known issues
+============
+
+* The testbench checks that grants decided up to four cycles before a
+  disable leave only through the model. It does not bound the time that
+  ``BUSY`` takes to fall after the last grant of a disabled flow.
+* Reserved bits are tested only on registers whose field width follows from
+  the specification (the rates, ``BURST``, ``HOLD_TICKS`` and the flow
+  registers). For ``PERIOD``, ``ALPHA_SHIFT``, ``RECOVERY_STEPS`` and
+  ``BYTE_SHIFT`` the width is not given, so only values that are out of
+  range in any width are written.
+* A status event and a clearing write in the same cycle are not aimed at by
+  any test, so the rule that the bit stays set is not checked.
+* ``cc_latency`` keeps its doorbells 32 cycles away from the flow's own tick.
+  The specification gives the latency for an idle engine and does not say
+  whether a tick of the flow counts as activity.
