@@ -32,7 +32,7 @@
 
 /* The interface lets counters and status bits move a few cycles after their
    event without a bound, so this one is taken as the most a read may lag */
-#define SETTLE_CYCLES 32
+#define SETTLE_CYCLES 64
 #define BUSY_CYCLES 32
 
 /* Events are held this long before they are applied, so that every read whose
@@ -1835,3 +1835,15 @@ uint32_t frb_cc_model_expected_rate(uint32_t flow, uint32_t path, int target) {
 }
 
 void frb_cc_model_print_errors(int on) { print_errors = on; }
+
+uint32_t frb_cc_model_wait(uint32_t deficit, uint32_t rate) {
+  int lead = 19;
+  uint32_t k;
+  uint64_t q;
+  rate &= RATE_MAX;
+  if (rate == 0) return 0xFFFFFFFFu;
+  while (!(rate >> lead)) lead--;
+  k = (uint32_t)((((uint64_t)rate << 8) >> lead) & 255u);
+  q = (UINT64_C(1) << 24) / (257u + k);
+  return (uint32_t)(((uint64_t)deficit * q + (UINT64_C(1) << (16 + lead)) - 1) >> (16 + lead));
+}

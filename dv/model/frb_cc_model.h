@@ -33,6 +33,9 @@ int frb_cc_model_errors(void);
 int frb_cc_model_checks(void);
 uint32_t frb_cc_model_expected_rate(uint32_t flow, uint32_t path, int target);
 
+/* Estimated cycles for a deficit of tokens to refill at a rate, by the reciprocal table */
+uint32_t frb_cc_model_wait(uint32_t deficit, uint32_t rate);
+
 /* Print mismatches as notes instead of errors, for the model's own test */
 void frb_cc_model_print_errors(int on);
 

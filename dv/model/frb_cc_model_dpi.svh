@@ -39,4 +39,8 @@ import "DPI-C" function int unsigned frb_cc_model_expected_rate(
   input int unsigned path,
   input int target
 );
+import "DPI-C" function int unsigned frb_cc_model_wait(
+  input int unsigned deficit,
+  input int unsigned rate
+);
 import "DPI-C" function void frb_cc_model_print_errors(input int on);

@@ -107,6 +107,12 @@ static void grant(uint32_t time, uint32_t flow, uint32_t path, uint32_t length, 
   frb_cc_model_grant(time + 2, flow | path << 8 | length << 16, sequence, time, 0);
 }
 
+static void grant_shown(uint32_t time, uint32_t shown, uint32_t flow, uint32_t path, uint32_t length,
+                        uint32_t sequence) {
+  at(shown);
+  frb_cc_model_grant(shown, flow | path << 8 | length << 16, sequence, time, 0);
+}
+
 static void enable(uint32_t flow) { write_flow(FLOW_CONTROL(flow), 1, 0); }
 
 /* Report a wrong value on purpose: the model must count exactly one more
@@ -440,6 +446,133 @@ static void case_doorbell_window(void) {
   end_case("window_undrained", 600, 1);
 }
 
+/* An overflow drop inside the window goes either way. The first doorbell
+   leaves 500 bytes of room; the second, of 1000 bytes, is dropped when it is
+   applied before the grant of 1000 bytes and taken after it */
+static void overflow_case(const char *name, uint32_t drops, uint32_t unsent, int wrong) {
+  begin_case(name);
+  window_start(0xFFFFFFFFu - 500u, 1000);
+  grant(313, 3, 0, 1000, 0);
+  at(500);
+  write_reg(REG_STATE_SELECT, select_path(3, 0), 0);
+  read_flow(REG_STATE_UNSENT, unsent);
+  read_reg(REG_IRQ_STATUS, drops ? 1 : 0);
+  if (wrong) plant();
+  read_reg(REG_CNT_DOORBELL_DROPS, drops);
+  end_case(name, 600, 0);
+}
+
+static void case_overflow(void) {
+  overflow_case("overflow_dropped", 1, 0xFFFFFFFFu - 1500u, 0);
+  overflow_case("overflow_applied", 0, 0xFFFFFFFFu - 500u, 0);
+  overflow_case("overflow_twice", 2, 0xFFFFFFFFu - 500u, 1);
+}
+
+/* A grant held in the FIFO keeps a disabled flow BUSY */
+static void case_busy(void) {
+  begin_case("busy");
+
+  /* Flow 6 ticks at 384 + 4096 n */
+  write_flow(FLOW_CONFIG(6), config(1, 1, 64), 0);
+  enable(6);
+  doorbell(200, 6, 64);
+
+  /* The grant decided at 250 waits until 400, so the write from 310 to 313 must be refused */
+  at(300);
+  write_reg(FLOW_CONTROL(6), 0, 0);
+  at(310);
+  plant();
+  write_flow(FLOW_CONFIG(6), config(2, 1, 64), 0);
+  grant_shown(250, 400, 6, 0, 64, 0);
+  at(402);
+
+  /* More than 32 cycles after the grant and the disable, the flow is idle */
+  at(500);
+  read_flow(FLOW_STATUS(6), 1u << 8);
+  plant();
+  write_flow(FLOW_CONFIG(6), config(2, 1, 64), 1);
+  write_flow(FLOW_CONFIG(6), config(2, 1, 64), 0);
+  read_flow(FLOW_CONFIG(6), config(2, 1, 64));
+  end_case("busy", 700, 1);
+}
+
+/* Grant order, TIME and SEQUENCE rules */
+static void case_grant_rules(void) {
+  begin_case("grant_rules");
+
+  /* Flow 2 ticks at 128 + 4096 n. 256 bytes make four grants of 64 */
+  write_flow(FLOW_CONFIG(2), config(1, 1, 64), 0);
+  enable(2);
+  doorbell(110, 2, 256);
+  plant();
+  grant(128, 2, 0, 64, 0);
+  grant(150, 2, 0, 64, 64);
+  plant();
+  frb_cc_model_grant(cycle, 2u | 64u << 16, 128, 150, 0);
+  plant();
+  grant(160, 2, 0, 64, 100);
+  plant();
+  grant_shown(170, 170, 2, 0, 64, 192);
+  end_case("grant_rules", 300, 1);
+}
+
+/* A tick refills at the old rate before a LOSS halves path 1 */
+static void rate_change(int wrong) {
+  /* Flow 4 ticks at 256 + 4096 n. DCQCN, K = 2, M = 8192, so both paths
+     start at 4096, one byte a cycle, with tokens 0 at the enable in 111 */
+  write_flow(FLOW_CONFIG(4), config(2, 0, 64), 0);
+  write_flow(FLOW_MAX_RATE(4), 8192, 0);
+  enable(4);
+  feedback(200, 4, 1, LOSS);
+  doorbell(300, 4, 192);
+
+  /* Tick 256 leaves both at 145 bytes and path 1 at 2048. At 320 path 0
+     holds 209 bytes and path 1 145 + 64 / 2 = 177 */
+  grant(320, 4, 0, 64, 0);
+
+  /* Path 0 now holds 146 bytes at 321 and path 1 177.5 */
+  if (wrong) plant();
+  grant(321, 4, wrong ? 0 : 1, 64, 64);
+
+  /* Path 0 holds 147 at 322, path 1 114; after a grant on path 0 at 321 it would be 83 against 178 */
+  grant(322, 4, wrong ? 1 : 0, 64, 128);
+}
+
+static void case_rate_change(void) {
+  begin_case("rate_change");
+  rate_change(0);
+  end_case("rate_change", 500, 1);
+  begin_case("rate_change_wrong_path");
+  rate_change(1);
+  end_case("rate_change_wrong_path", 500, 1);
+}
+
+/* Eligibility wait by the reciprocal table */
+static void expect_wait(uint32_t deficit, uint32_t rate, uint32_t cycles) {
+  uint32_t got = frb_cc_model_wait(deficit, rate);
+  if (got != cycles) {
+    failures++;
+    printf("ERROR: wait for %u at rate %u is %u, worked by hand as %u\n", deficit, rate, got, cycles);
+  }
+}
+
+static void case_wait(void) {
+  printf("case wait\n");
+  cases++;
+
+  /* R = 4096: n = 12, k = 0, Q = floor(2^24 / 257) = 65280, and
+     (40960 x 65280 + 2^28 - 1) >> 28 = 10 */
+  expect_wait(40960, 4096, 10);
+
+  /* R = 3: n = 1, k = 128, Q = floor(2^24 / 385) = 43577, and
+     (10 x 43577 + 2^17 - 1) >> 17 = 4 */
+  expect_wait(10, 3, 4);
+
+  /* R = 0xFFFFF: n = 19, k = 255, Q = 2^15. D = 9 x 2^22 gives exactly 36
+     against a true 37 */
+  expect_wait(9u << 22, 0xFFFFF, 36);
+}
+
 /* Register responses, drops and the interrupt status */
 static void case_registers(void) {
   uint32_t time_setup;
@@ -513,6 +646,11 @@ int cc_model_cases(void) {
   case_tied_tokens();
   case_doorbell_window();
   case_registers();
+  case_overflow();
+  case_busy();
+  case_grant_rules();
+  case_rate_change();
+  case_wait();
   printf("%d cases, %d failed\n", cases, failures);
   return failures;
 }
