@@ -40,6 +40,8 @@
 #define HOLD_CYCLES 256
 
 #define MAX_HYPS 64
+#define MERGE_HYPS 8
+#define WORK_HYPS 1024
 #define MAX_PENDING 64
 #define RECENT_GRANTS 8
 #define OPEN_READS 4
@@ -196,14 +198,17 @@ typedef struct {
   size_t cap;
 } irq_bit_t;
 
-/* One history of doorbell application consistent with the grants seen:
-   applied pending doorbells, those of them dropped for overflow, and drops
-   of doorbells already retired on which the histories disagree */
+/* A set of doorbell application histories consistent with the grants seen:
+   unsent bytes from low to high, the pending doorbells applied and those of
+   them dropped for overflow, and the drops of retired doorbells on which the
+   histories disagree. Most sets hold one history, with low equal to high. */
 typedef struct {
-  uint64_t unsent;
+  uint64_t low;
+  uint64_t high;
   int applied;
   uint64_t dropped;
-  uint32_t drops;
+  uint32_t drops_low;
+  uint32_t drops_high;
 } hyp_t;
 
 typedef struct {
@@ -281,6 +286,7 @@ typedef struct {
   size_t stamp_cap;
   size_t unstamped;
 
+  uint32_t loose_drops;
   int64_t now;
   int64_t last_grant_time;
   int64_t cycle;
@@ -422,20 +428,28 @@ static void count_event(int index, int64_t lo, int64_t hi, long serial, uint32_t
   }
 }
 
+/* A note settled for every read still to come, certain when the other is, and
+   no earlier at either end, answers every such read as the other would */
+static int dominates(const irq_note_t *a, const irq_note_t *b) {
+  return a != b && a->hi <= M->cycle - HOLD_CYCLES && a->certain >= b->certain && a->lo >= b->lo && a->hi >= b->hi;
+}
+
 static void irq_event(int bit, int64_t lo, int64_t hi, int certain) {
   irq_bit_t *b = &M->irq[bit];
-  size_t i;
-
-  /* Skip an event once a settled one keeps the bit set until the next clear */
-  for (i = 0; i < b->size; i++) {
-    const irq_note_t *n = &b->notes[i];
-    if (n->certain && n->lo >= b->cleared && n->hi <= M->cycle) return;
-  }
+  size_t kept = 0;
   b->notes = (irq_note_t *)grow(b->notes, &b->cap, b->size + 1, sizeof(irq_note_t));
   b->notes[b->size].lo = lo;
   b->notes[b->size].hi = hi;
   b->notes[b->size].certain = certain;
   b->size++;
+
+  /* Drop the notes that a settled one dominates */
+  for (size_t i = 0; i < b->size; i++) {
+    int dominated = 0;
+    for (size_t k = 0; k < b->size && !dominated; k++) dominated = dominates(&b->notes[k], &b->notes[i]);
+    if (!dominated) b->notes[kept++] = b->notes[i];
+  }
+  b->size = kept;
 }
 
 /* A clear in cycle w keeps every event of cycle w or later */
@@ -453,26 +467,83 @@ static void irq_clear(int bit, int64_t w) {
 /* Doorbell histories                                                  */
 /* ------------------------------------------------------------------ */
 
-static void hyp_apply(hyp_t *h, const flow_t *f) {
-  const pending_t *e = &f->pending[h->applied];
-  if (h->unsent + e->bytes > UNSENT_MAX)
-    h->dropped |= UINT64_C(1) << h->applied;
-  else
-    h->unsent += e->bytes;
-  h->applied++;
+static hyp_t work[WORK_HYPS];
+
+static int same_doorbells(const hyp_t *a, const hyp_t *b) {
+  return a->applied == b->applied && a->dropped == b->dropped;
 }
 
-static void hyp_add(hyp_t *list, int *count, const hyp_t *h) {
+static void widen(hyp_t *into, const hyp_t *h) {
+  into->low = into->low < h->low ? into->low : h->low;
+  into->high = into->high > h->high ? into->high : h->high;
+  into->drops_low = min32(into->drops_low, h->drops_low);
+  into->drops_high = max32(into->drops_high, h->drops_high);
+}
+
+/* Add a set to a list. Past a few sets, one with the same doorbells is
+   widened instead, which loses only the link between unsent bytes and drops. */
+static void hyp_add(hyp_t *list, int *count, int cap, int merge, const hyp_t *h) {
   for (int i = 0; i < *count; i++) {
-    if (list[i].unsent == h->unsent && list[i].applied == h->applied &&
-        list[i].dropped == h->dropped && list[i].drops == h->drops)
+    hyp_t *other = &list[i];
+    if (!same_doorbells(other, h)) continue;
+    if (other->low == h->low && other->high == h->high && other->drops_low == h->drops_low &&
+        other->drops_high == h->drops_high)
       return;
+    if (merge && *count >= MERGE_HYPS) {
+      widen(other, h);
+      return;
+    }
   }
-  if (*count >= MAX_HYPS) {
-    mismatch("model limit: more than %d doorbell histories, some are dropped", MAX_HYPS);
+  if (*count < cap) {
+    list[(*count)++] = *h;
     return;
   }
-  list[(*count)++] = *h;
+  for (int i = 0; i < *count; i++) {
+    if (same_doorbells(&list[i], h)) {
+      widen(&list[i], h);
+      return;
+    }
+  }
+  mismatch("model limit: more than %d doorbell histories of one flow", cap);
+}
+
+/* Apply the next pending doorbell. A set that straddles the overflow splits in two. */
+static int hyp_apply(const hyp_t *h, const flow_t *f, hyp_t *parts) {
+  const pending_t *e = &f->pending[h->applied];
+  uint64_t room = UNSENT_MAX - e->bytes;
+  int count = 0;
+  if (h->low <= room) {
+    parts[count] = *h;
+    parts[count].low = h->low + e->bytes;
+    parts[count].high = (h->high < room ? h->high : room) + e->bytes;
+    parts[count].applied++;
+    count++;
+  }
+  if (h->high > room) {
+    parts[count] = *h;
+    parts[count].low = h->low > room ? h->low : room + 1;
+    parts[count].dropped |= UINT64_C(1) << h->applied;
+    parts[count].applied++;
+    count++;
+  }
+  return count;
+}
+
+/* Doorbell k is due by cycle limit: taken before it, or forced by then */
+static int due(const flow_t *f, int k, int64_t limit, int forced) {
+  if (k >= f->pending_count) return 0;
+  return forced ? f->pending[k].cycle + DB_WINDOW <= limit : f->pending[k].cycle < limit;
+}
+
+static void apply_due(const flow_t *f, hyp_t *list, int *count, int cap, int64_t limit, int forced) {
+  for (int i = 0; i < *count; i++) {
+    while (due(f, list[i].applied, limit, forced)) {
+      hyp_t parts[2];
+      int split = hyp_apply(&list[i], f, parts);
+      list[i] = parts[0];
+      if (split > 1) hyp_add(list, count, cap, 0, &parts[1]);
+    }
+  }
 }
 
 /* Retire the pending doorbells that every history has applied */
@@ -493,7 +564,10 @@ static void settle_pending(flow_t *f) {
       count_event(CNT_DOORBELL_DROPS, e->cycle + 1, e->cycle + DB_WINDOW + SETTLE_CYCLES, -1, 1);
       irq_event(IRQ_DOORBELL_DROP, e->cycle + 1, e->cycle + DB_WINDOW + SETTLE_CYCLES, 1);
     } else if (any) {
-      for (int h = 0; h < f->hyps; h++) f->hyp[h].drops += (uint32_t)(f->hyp[h].dropped & 1u);
+      for (int h = 0; h < f->hyps; h++) {
+        f->hyp[h].drops_low += (uint32_t)(f->hyp[h].dropped & 1u);
+        f->hyp[h].drops_high += (uint32_t)(f->hyp[h].dropped & 1u);
+      }
       irq_event(IRQ_DOORBELL_DROP, e->cycle + 1, e->cycle + DB_WINDOW + SETTLE_CYCLES, 0);
     }
     for (int h = 0; h < f->hyps; h++) {
@@ -506,52 +580,55 @@ static void settle_pending(flow_t *f) {
 
 drops:
   /* Drops that every history has made are certain, though not their cycle */
-  least = f->hyp[0].drops;
-  for (int h = 1; h < f->hyps; h++) least = min32(least, f->hyp[h].drops);
+  least = f->hyp[0].drops_low;
+  for (int h = 1; h < f->hyps; h++) least = min32(least, f->hyp[h].drops_low);
   if (least > 0) {
     count_event(CNT_DOORBELL_DROPS, 0, M->cycle + SETTLE_CYCLES, -1, least);
     irq_event(IRQ_DOORBELL_DROP, 0, M->cycle + SETTLE_CYCLES, 1);
-    for (int h = 0; h < f->hyps; h++) f->hyp[h].drops -= least;
+    for (int h = 0; h < f->hyps; h++) {
+      f->hyp[h].drops_low -= least;
+      f->hyp[h].drops_high -= least;
+    }
   }
 }
 
-static void dedupe_hyps(flow_t *f) {
-  hyp_t list[MAX_HYPS];
+/* Apply the due doorbells in every set and store the sets back */
+static void apply_pending(flow_t *f, int64_t limit, int forced) {
   int count = 0;
-  for (int h = 0; h < f->hyps; h++) hyp_add(list, &count, &f->hyp[h]);
-  memcpy(f->hyp, list, (size_t)count * sizeof(hyp_t));
-  f->hyps = count;
-}
-
-/* Apply in every history the doorbells that must be applied by cycle t */
-static void force_pending(flow_t *f, int64_t t) {
-  for (int h = 0; h < f->hyps; h++) {
-    hyp_t *hyp = &f->hyp[h];
-    while (hyp->applied < f->pending_count && f->pending[hyp->applied].cycle + DB_WINDOW <= t)
-      hyp_apply(hyp, f);
-  }
-  dedupe_hyps(f);
+  for (int h = 0; h < f->hyps; h++) hyp_add(work, &count, WORK_HYPS, 0, &f->hyp[h]);
+  apply_due(f, work, &count, WORK_HYPS, limit, forced);
+  f->hyps = 0;
+  for (int i = 0; i < count; i++) hyp_add(f->hyp, &f->hyps, MAX_HYPS, 1, &work[i]);
   settle_pending(f);
 }
 
-static void flush_pending(flow_t *f) {
-  for (int h = 0; h < f->hyps; h++) {
-    while (f->hyp[h].applied < f->pending_count) hyp_apply(&f->hyp[h], f);
-  }
-  dedupe_hyps(f);
-  settle_pending(f);
-}
+static void force_pending(flow_t *f, int64_t t) { apply_pending(f, t, 1); }
+
+static void flush_pending(flow_t *f) { apply_pending(f, NEVER, 0); }
 
 static void reset_pacing(flow_t *f) {
+  uint32_t most = 0;
+
+  /* Keep the drops on which the histories still disagree as possible ones */
+  for (int h = 0; h < f->hyps; h++) most = max32(most, f->hyp[h].drops_high);
+  M->loose_drops += most;
   memset(f->hyp, 0, sizeof(f->hyp));
   f->hyps = 1;
   f->pending_count = 0;
   f->sequence = 0;
 }
 
+static int flow_has_bytes(const flow_t *f) {
+  if (f->pending_count > 0) return 1;
+  for (int h = 0; h < f->hyps; h++) {
+    if (f->hyp[h].high > 0) return 1;
+  }
+  return 0;
+}
+
 /* Drops that some histories made or may still make by cycle c */
 static uint32_t uncertain_drops(int64_t c) {
-  uint32_t total = 0;
+  uint32_t total = M->loose_drops;
   for (int i = 0; i < FLOWS; i++) {
     const flow_t *f = &M->flow[i];
     uint32_t most = 0;
@@ -560,10 +637,10 @@ static uint32_t uncertain_drops(int64_t c) {
     int late = 0;
     for (int h = 0; h < f->hyps; h++) {
       const hyp_t *hyp = &f->hyp[h];
-      uint32_t drops = hyp->drops;
+      uint32_t drops = hyp->drops_high;
       for (int k = 0; k < hyp->applied; k++) drops += (uint32_t)((hyp->dropped >> k) & 1u);
       most = max32(most, drops);
-      if (hyp->unsent > top) top = hyp->unsent;
+      if (hyp->high > top) top = hyp->high;
     }
     for (int k = 0; k < f->pending_count; k++) {
       if (f->pending[k].cycle >= c) continue;
@@ -696,16 +773,19 @@ static void evaluate(open_read_t *o, const read_t *r, int64_t t0, int64_t t1) {
   f = &M->flow[r->flow];
   p = &f->path[r->path];
   switch (addr) {
-    case REG_STATE_UNSENT:
-      for (int h = 0; h < f->hyps; h++) {
-        hyp_t hyp = f->hyp[h];
-        add_candidate(o, (int64_t)hyp.unsent, (int64_t)hyp.unsent);
-        while (hyp.applied < f->pending_count && f->pending[hyp.applied].cycle < t1) {
-          hyp_apply(&hyp, f);
-          add_candidate(o, (int64_t)hyp.unsent, (int64_t)hyp.unsent);
+    case REG_STATE_UNSENT: {
+      int count = 0;
+      for (int h = 0; h < f->hyps; h++) hyp_add(work, &count, WORK_HYPS, 0, &f->hyp[h]);
+      for (int i = 0; i < count; i++) {
+        add_candidate(o, (int64_t)work[i].low, (int64_t)work[i].high);
+        if (due(f, work[i].applied, t1, 0)) {
+          hyp_t parts[2];
+          int split = hyp_apply(&work[i], f, parts);
+          for (int k = 0; k < split; k++) hyp_add(work, &count, WORK_HYPS, 0, &parts[k]);
         }
       }
       break;
+    }
     case REG_STATE_SEQUENCE:
       add_candidate(o, f->sequence, f->sequence);
       break;
@@ -747,9 +827,7 @@ static int busy_state(int flow, int64_t s, int64_t c) {
     if (g->shown > 0 && g->time <= s && g->shown > c) return 1;
   }
   if (f->pending_count > 0) return 2;
-  for (int h = 0; h < f->hyps && f->enabled; h++) {
-    if (f->hyp[h].unsent > 0) return 2;
-  }
+  if (f->enabled && flow_has_bytes(f)) return 2;
   quiet_from = f->last_activity;
   if (f->last_grant >= 0) {
     int64_t stamp = M->stamps[f->last_grant];
@@ -877,15 +955,6 @@ static int read_flow(const read_t *r, uint32_t addr) {
   return addr >= REG_FLOW_BASE ? (int)((addr - REG_FLOW_BASE) >> 4) : r->flow;
 }
 
-static int flow_active(int flow) {
-  const flow_t *f = &M->flow[flow];
-  if (f->pending_count > 0) return 1;
-  for (int h = 0; h < f->hyps; h++) {
-    if (f->hyp[h].unsent > 0) return 1;
-  }
-  return 0;
-}
-
 static void close_state_read(read_t *r, uint32_t addr) {
   open_read_t *o;
   int64_t got = r->prdata;
@@ -898,7 +967,7 @@ static void close_state_read(read_t *r, uint32_t addr) {
   evaluate(o, r, r->complete, r->complete);
 
   /* A reset loses the grants in flight, and with them the state of a flow with bytes to send */
-  if (M->flushing && r->complete >= M->last_grant_time && flow_active(read_flow(r, addr))) {
+  if (M->flushing && r->complete >= M->last_grant_time && flow_has_bytes(&M->flow[read_flow(r, addr)])) {
     M->unchecked_reads++;
     return;
   }
@@ -1363,57 +1432,71 @@ static void process_tick(int64_t tau) {
 /* Grants                                                              */
 /* ------------------------------------------------------------------ */
 
+/* A grant of length bytes from a set, or 0 when no history in it gives that length */
+static int take_grant(const hyp_t *h, uint32_t mss, uint32_t length, hyp_t *child) {
+  if (h->high == 0 || length == 0) return 0;
+  *child = *h;
+  if (length < mss && h->low <= length && length <= h->high) {
+    child->low = 0;
+    child->high = 0;
+    return 1;
+  }
+  if (length == mss && h->high >= mss) {
+    child->low = (h->low > mss ? h->low : mss) - mss;
+    child->high = h->high - mss;
+    return 1;
+  }
+  return 0;
+}
+
 /* Keep the histories in which the grant took exactly its length */
 static void resolve_length(flow_t *f, const event_t *e) {
   hyp_t list[MAX_HYPS];
+  hyp_t child;
+  int kept = 0;
   int count = 0;
   uint32_t mss = flow_mss(f);
   int64_t t = e->cycle;
-  uint32_t allowed[8];
-  int choices = 0;
+  uint64_t shortest = UNSENT_MAX + 1;
+  uint64_t longest = 0;
 
-  for (int h = 0; h < f->hyps; h++) {
-    hyp_t hyp = f->hyp[h];
-    while (hyp.applied < f->pending_count && f->pending[hyp.applied].cycle + DB_WINDOW <= t)
-      hyp_apply(&hyp, f);
-    for (;;) {
-      uint32_t length = (uint32_t)(hyp.unsent < mss ? hyp.unsent : mss);
-      if (hyp.unsent > 0 && e->length == length) {
-        hyp_t taken = hyp;
-        taken.unsent -= e->length;
-        hyp_add(list, &count, &taken);
-      }
-      if (hyp.unsent > 0 && choices < 8) {
-        int seen = 0;
-        for (int i = 0; i < choices; i++) seen |= allowed[i] == length;
-        if (!seen) allowed[choices++] = length;
-      }
-      if (hyp.applied < f->pending_count && f->pending[hyp.applied].cycle < t)
-        hyp_apply(&hyp, f);
-      else
-        break;
+  /* Try every set with each choice of window doorbells applied */
+  for (int h = 0; h < f->hyps; h++) hyp_add(work, &count, WORK_HYPS, 0, &f->hyp[h]);
+  apply_due(f, work, &count, WORK_HYPS, t, 1);
+  for (int i = 0; i < count; i++) {
+    if (take_grant(&work[i], mss, e->length, &child)) hyp_add(list, &kept, MAX_HYPS, 1, &child);
+    if (work[i].high > 0) {
+      if (work[i].low < shortest) shortest = work[i].low;
+      if (work[i].high > longest) longest = work[i].high;
+    }
+    if (due(f, work[i].applied, t, 0)) {
+      hyp_t parts[2];
+      int split = hyp_apply(&work[i], f, parts);
+      for (int k = 0; k < split; k++) hyp_add(work, &count, WORK_HYPS, 0, &parts[k]);
     }
   }
 
   checked();
-  if (count == 0) {
-    hyp_t hyp = f->hyp[0];
-    char expected[96] = "no grant, with no bytes unsent";
-    if (choices > 0) {
-      int used = snprintf(expected, sizeof expected, "%s%u", choices > 1 ? "one of " : "", allowed[0]);
-      for (int i = 1; i < choices && used < (int)sizeof expected; i++)
-        used += snprintf(expected + used, sizeof expected - (size_t)used, ", %u", allowed[i]);
-    }
-    mismatch("grant of flow %d at TIME %lld has LENGTH %u, expected %s", e->flow, (long long)t, e->length,
-             expected);
+  if (kept == 0) {
+    hyp_t last = work[count - 1];
+    if (longest == 0)
+      mismatch("grant of flow %d at TIME %lld has LENGTH %u, expected no grant with no bytes unsent", e->flow,
+               (long long)t, e->length);
+    else if (shortest == longest || (shortest >= mss && longest >= mss))
+      mismatch("grant of flow %d at TIME %lld has LENGTH %u, expected %u", e->flow, (long long)t, e->length,
+               (uint32_t)(longest < mss ? longest : mss));
+    else
+      mismatch("grant of flow %d at TIME %lld has LENGTH %u, expected %u to %u", e->flow, (long long)t, e->length,
+               (uint32_t)(shortest > 0 ? (shortest < mss ? shortest : mss) : 1),
+               (uint32_t)(longest < mss ? longest : mss));
 
-    /* Carry on from the first history with every window doorbell applied */
-    while (hyp.applied < f->pending_count && f->pending[hyp.applied].cycle < t) hyp_apply(&hyp, f);
-    hyp.unsent = hyp.unsent > e->length ? hyp.unsent - e->length : 0;
-    list[count++] = hyp;
+    /* Carry on from the set with the most doorbells applied */
+    last.low = last.low > e->length ? last.low - e->length : 0;
+    last.high = last.high > e->length ? last.high - e->length : 0;
+    list[kept++] = last;
   }
-  memcpy(f->hyp, list, (size_t)count * sizeof(hyp_t));
-  f->hyps = count;
+  memcpy(f->hyp, list, (size_t)kept * sizeof(hyp_t));
+  f->hyps = kept;
   settle_pending(f);
 }
 
@@ -1793,7 +1876,7 @@ void frb_cc_model_finish(uint32_t cycle, int drained) {
       if (!f->enabled) continue;
       flush_pending(f);
       for (int h = 0; h < f->hyps; h++) {
-        if (f->hyp[h].unsent < least) least = f->hyp[h].unsent;
+        if (f->hyp[h].low < least) least = f->hyp[h].low;
       }
       checked();
       if (least != 0) mismatch("flow %d ends with %llu applied bytes never granted", i, (unsigned long long)least);
