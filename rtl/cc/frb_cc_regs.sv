@@ -118,18 +118,7 @@ module frb_cc_regs
     logic [DATA_BITS-1:0]    data;
   } held_access_t;
 
-  // Word addresses
-  localparam logic [WORD_W-1:0] WORD_ID = REG_ID[11:2];
-  localparam logic [WORD_W-1:0] WORD_TIME = REG_TIME[11:2];
-  localparam logic [WORD_W-1:0] WORD_IRQ_STATUS = REG_IRQ_STATUS[11:2];
-  localparam logic [WORD_W-1:0] WORD_IRQ_ENABLE = REG_IRQ_ENABLE[11:2];
-  localparam logic [WORD_W-1:0] WORD_COUNTER_FIRST = REG_CNT_DOORBELLS[11:2];
-  localparam logic [WORD_W-1:0] WORD_COUNTER_LAST = REG_CNT_PATHS_DOWN[11:2];
-  localparam logic [WORD_W-1:0] WORD_PARAM_FIRST = REG_PERIOD[11:2];
-  localparam logic [WORD_W-1:0] WORD_PARAM_LAST = REG_HOLD_TICKS[11:2];
-  localparam logic [WORD_W-1:0] WORD_SELECT = REG_STATE_SELECT[11:2];
-  localparam logic [WORD_W-1:0] WORD_STATE_FIRST = REG_STATE_UNSENT[11:2];
-  localparam logic [WORD_W-1:0] WORD_STATE_LAST = REG_STATE_BYTES[11:2];
+  localparam int STRIDE_SHIFT = $clog2(REG_FLOW_STRIDE);
   localparam logic [1:0] FLOW_GROUP = REG_FLOW_BASE[11:10];
 
   // Bus
@@ -170,41 +159,69 @@ module frb_cc_regs
   // Decode the word address
   assign word = apb_paddr[11:2];
 
+  function automatic reg_decode_t decoded(input reg_sel_e sel, input logic [INDEX_W-1:0] index,
+                                          input logic read_only);
+    return '{sel: sel, index: index, flow : '0, read_only: read_only};
+  endfunction
+
+  // Decode a global register by its word address
+  function automatic reg_decode_t global_decode(input logic [WORD_W-1:0] address);
+    case (address)
+      REG_ID[11:2]: return decoded(SEL_ID, '0, 1'b1);
+      REG_TIME[11:2]: return decoded(SEL_TIME, '0, 1'b1);
+      REG_IRQ_STATUS[11:2]: return decoded(SEL_IRQ_STATUS, '0, 1'b0);
+      REG_IRQ_ENABLE[11:2]: return decoded(SEL_IRQ_ENABLE, '0, 1'b0);
+      REG_CNT_DOORBELLS[11:2]: return decoded(SEL_COUNTER, CNT_DOORBELLS, 1'b1);
+      REG_CNT_DOORBELL_DROPS[11:2]: return decoded(SEL_COUNTER, CNT_DOORBELL_DROPS, 1'b1);
+      REG_CNT_GRANTS[11:2]: return decoded(SEL_COUNTER, CNT_GRANTS, 1'b1);
+      REG_CNT_GRANTED_BYTES[11:2]: return decoded(SEL_COUNTER, CNT_GRANTED_BYTES, 1'b1);
+      REG_CNT_CNPS[11:2]: return decoded(SEL_COUNTER, CNT_CNPS, 1'b1);
+      REG_CNT_LOSSES[11:2]: return decoded(SEL_COUNTER, CNT_LOSSES, 1'b1);
+      REG_CNT_TIMEOUTS[11:2]: return decoded(SEL_COUNTER, CNT_TIMEOUTS, 1'b1);
+      REG_CNT_FEEDBACK_DROPS[11:2]: return decoded(SEL_COUNTER, CNT_FEEDBACK_DROPS, 1'b1);
+      REG_CNT_CUTS[11:2]: return decoded(SEL_COUNTER, CNT_CUTS, 1'b1);
+      REG_CNT_PATHS_DOWN[11:2]: return decoded(SEL_COUNTER, CNT_PATHS_DOWN, 1'b1);
+      REG_PERIOD[11:2]: return decoded(SEL_PARAM, PARAM_PERIOD, 1'b0);
+      REG_RATE_MIN[11:2]: return decoded(SEL_PARAM, PARAM_RATE_MIN, 1'b0);
+      REG_LINE_RATE[11:2]: return decoded(SEL_PARAM, PARAM_LINE_RATE, 1'b0);
+      REG_BURST[11:2]: return decoded(SEL_PARAM, PARAM_BURST, 1'b0);
+      REG_RATE_AI[11:2]: return decoded(SEL_PARAM, PARAM_RATE_AI, 1'b0);
+      REG_RATE_HAI[11:2]: return decoded(SEL_PARAM, PARAM_RATE_HAI, 1'b0);
+      REG_RATE_INIT[11:2]: return decoded(SEL_PARAM, PARAM_RATE_INIT, 1'b0);
+      REG_ALPHA_SHIFT[11:2]: return decoded(SEL_PARAM, PARAM_ALPHA_SHIFT, 1'b0);
+      REG_RECOVERY_STEPS[11:2]: return decoded(SEL_PARAM, PARAM_RECOVERY_STEPS, 1'b0);
+      REG_BYTE_SHIFT[11:2]: return decoded(SEL_PARAM, PARAM_BYTE_SHIFT, 1'b0);
+      REG_HOLD_TICKS[11:2]: return decoded(SEL_PARAM, PARAM_HOLD_TICKS, 1'b0);
+      REG_STATE_SELECT[11:2]: return decoded(SEL_SELECT, '0, 1'b0);
+      REG_STATE_UNSENT[11:2]: return decoded(SEL_STATE, INDEX_W'(STATE_UNSENT), 1'b1);
+      REG_STATE_SEQUENCE[11:2]: return decoded(SEL_STATE, INDEX_W'(STATE_SEQUENCE), 1'b1);
+      REG_STATE_RATE_CURRENT[11:2]: return decoded(SEL_STATE, INDEX_W'(STATE_RATE_CURRENT), 1'b1);
+      REG_STATE_RATE_TARGET[11:2]: return decoded(SEL_STATE, INDEX_W'(STATE_RATE_TARGET), 1'b1);
+      REG_STATE_ALPHA[11:2]: return decoded(SEL_STATE, INDEX_W'(STATE_ALPHA), 1'b1);
+      REG_STATE_TOKENS[11:2]: return decoded(SEL_STATE, INDEX_W'(STATE_TOKENS), 1'b1);
+      REG_STATE_PATH[11:2]: return decoded(SEL_STATE, INDEX_W'(STATE_PATH), 1'b1);
+      REG_STATE_BYTES[11:2]: return decoded(SEL_STATE, INDEX_W'(STATE_BYTES), 1'b1);
+      default: return decoded(SEL_NONE, '0, 1'b0);
+    endcase
+  endfunction
+
   always_comb begin
-    decode = '{sel: SEL_NONE, index: '0, flow : apb_paddr[9:4], read_only: 1'b0};
     if (apb_paddr[11:10] == FLOW_GROUP) begin
-      case (apb_paddr[3:0] & 4'hC)
-        REG_FLOW_CONFIG:   decode.sel = SEL_FLOW_CONFIG;
+      decode = '{
+          sel: SEL_FLOW_STATUS,
+          index: '0,
+          flow : apb_paddr[STRIDE_SHIFT+:FLOW_W],
+          read_only: 1'b0
+      };
+      case (apb_paddr[STRIDE_SHIFT-1:0] & 4'hC)
+        REG_FLOW_CONFIG: decode.sel = SEL_FLOW_CONFIG;
         REG_FLOW_MAX_RATE: decode.sel = SEL_FLOW_MAX;
-        REG_FLOW_CONTROL:  decode.sel = SEL_FLOW_CONTROL;
-        default: begin
-          decode.sel = SEL_FLOW_STATUS;
-          decode.read_only = 1'b1;
-        end
+        REG_FLOW_CONTROL: decode.sel = SEL_FLOW_CONTROL;
+        REG_FLOW_STATUS: decode.read_only = 1'b1;
+        default: decode.sel = SEL_NONE;
       endcase
-    end else if (word == WORD_ID) begin
-      decode.sel = SEL_ID;
-      decode.read_only = 1'b1;
-    end else if (word == WORD_TIME) begin
-      decode.sel = SEL_TIME;
-      decode.read_only = 1'b1;
-    end else if (word == WORD_IRQ_STATUS) begin
-      decode.sel = SEL_IRQ_STATUS;
-    end else if (word == WORD_IRQ_ENABLE) begin
-      decode.sel = SEL_IRQ_ENABLE;
-    end else if ((word >= WORD_COUNTER_FIRST) && (word <= WORD_COUNTER_LAST)) begin
-      decode.sel = SEL_COUNTER;
-      decode.index = INDEX_W'(word - WORD_COUNTER_FIRST);
-      decode.read_only = 1'b1;
-    end else if ((word >= WORD_PARAM_FIRST) && (word <= WORD_PARAM_LAST)) begin
-      decode.sel   = SEL_PARAM;
-      decode.index = INDEX_W'(word - WORD_PARAM_FIRST);
-    end else if (word == WORD_SELECT) begin
-      decode.sel = SEL_SELECT;
-    end else if ((word >= WORD_STATE_FIRST) && (word <= WORD_STATE_LAST)) begin
-      decode.sel = SEL_STATE;
-      decode.index = INDEX_W'(word - WORD_STATE_FIRST);
-      decode.read_only = 1'b1;
+    end else begin
+      decode = global_decode(word);
     end
   end
 
