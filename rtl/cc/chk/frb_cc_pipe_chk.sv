@@ -6,13 +6,13 @@
 module frb_cc_pipe_chk
   import frb_cc_pkg::*;
 #(
-    parameter int STAGES = 7
+    parameter int STAGES = 6
 ) (
     input logic                                clk,
     input logic                                rst_n,
     input logic                                take_s0,
     input logic                                tick_take,
-    input logic                                forced_valid,
+    input logic                                own_slot,
     input logic         [FLOW_W-1:0]           take_flow,
     input logic         [STAGES:1]             valid_q,
     input logic         [STAGES:1][FLOW_W-1:0] stage_flow,
@@ -48,27 +48,24 @@ module frb_cc_pipe_chk
     input logic                                pipe_regs_overflow_drop,
     input logic         [PATHS_W-1:0]          paths_s1,
     input logic         [MSS_W-1:0]            mss_s1,
-    input logic                                grant_s4,
-    input logic                                doorbell_s4,
-    input logic         [PATHS-1:0]            eligible_s4,
-    input logic         [PATHS-1:0]            capped_s4,
-    input logic         [PATHS-1:0][TOKEN_W-1:0] refilled_s4,
-    input logic         [PATHS-1:0][TOKEN_W-1:0] tokens_new_s4,
-    input logic         [PATH_W-1:0]           best_s4
+    input logic                                grant_s3,
+    input logic                                doorbell_s3,
+    input logic         [PATHS-1:0]            eligible_s3,
+    input logic         [PATHS-1:0]            capped_s3,
+    input logic         [PATHS-1:0][TOKEN_W-1:0] refilled_s3,
+    input logic         [PATHS-1:0][TOKEN_W-1:0] tokens_new_s3,
+    input logic         [PATH_W-1:0]           best_s3
 );
 
   localparam int OUTSTANDING_W = $clog2(STAGES + 2);
 
   logic [  PATHS_W-1:0] paths_s2_q;
   logic [  PATHS_W-1:0] paths_s3_q;
-  logic [  PATHS_W-1:0] paths_s4_q;
   logic [    MSS_W-1:0] mss_s2_q;
   logic [    MSS_W-1:0] mss_s3_q;
-  logic [    MSS_W-1:0] mss_s4_q;
   logic [OUTSTANDING_W-1:0] reserved_q;
   logic                 access_open_q;
   logic [   STAGES:1]   flow_in_stage;
-  logic                 own_slot;
   logic                 best_is_best;
 
   // Follow the flow's configuration to the decision
@@ -80,10 +77,6 @@ module frb_cc_pipe_chk
     if (valid_q[2]) begin
       paths_s3_q <= paths_s2_q;
       mss_s3_q   <= mss_s2_q;
-    end
-    if (valid_q[3]) begin
-      paths_s4_q <= paths_s3_q;
-      mss_s4_q   <= mss_s3_q;
     end
   end
 
@@ -113,15 +106,13 @@ module frb_cc_pipe_chk
     assign flow_in_stage[s] = valid_q[s] && (stage_flow[s] == take_flow);
   end
 
-  assign own_slot = forced_valid && !tick_take;
-
   a_interlock_stages :
   assert property (@(posedge clk) disable iff (!rst_n)
-      take_s0 && !own_slot |-> (flow_in_stage == '0));
+      take_s0 && !(own_slot && !tick_take) |-> (flow_in_stage == '0));
 
   a_interlock_active :
   assert property (@(posedge clk) disable iff (!rst_n)
-      take_s0 && !own_slot |-> !active_q[take_flow]);
+      take_s0 && !(own_slot && !tick_take) |-> !active_q[take_flow]);
 
   a_interlock_lock :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -134,7 +125,7 @@ module frb_cc_pipe_chk
   a_tick_taken :
   assert property (@(posedge clk) disable iff (!rst_n)
       tick_pipe_valid && sched_enabled[tick_pipe_flow] |->
-      take_s0 && take_tick && (take_flow == tick_pipe_flow) && !forced_valid);
+      take_s0 && take_tick && (take_flow == tick_pipe_flow) && !own_slot);
 
   a_tick_active :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -189,12 +180,12 @@ module frb_cc_pipe_chk
 
   // Grant legality: an eligible path with the most tokens, ties to the lowest
   always_comb begin
-    best_is_best = eligible_s4[best_s4];
+    best_is_best = eligible_s3[best_s3];
     for (int p = 0; p < PATHS; p++) begin
-      if (eligible_s4[p] && ($signed(refilled_s4[p]) > $signed(refilled_s4[best_s4]))) begin
+      if (eligible_s3[p] && ($signed(refilled_s3[p]) > $signed(refilled_s3[best_s3]))) begin
         best_is_best = 1'b0;
       end
-      if (eligible_s4[p] && (refilled_s4[p] == refilled_s4[best_s4]) && (PATH_W'(p) < best_s4))
+      if (eligible_s3[p] && (refilled_s3[p] == refilled_s3[best_s3]) && (PATH_W'(p) < best_s3))
       begin
         best_is_best = 1'b0;
       end
@@ -202,38 +193,38 @@ module frb_cc_pipe_chk
   end
 
   a_grant_legal :
-  assert property (@(posedge clk) disable iff (!rst_n) grant_s4 |-> best_is_best);
+  assert property (@(posedge clk) disable iff (!rst_n) grant_s3 |-> best_is_best);
 
   a_grant_eligible :
   assert property (@(posedge clk) disable iff (!rst_n)
-      grant_s4 |-> !refilled_s4[best_s4][TOKEN_W-1] && (paths_s4_q > PATHS_W'(best_s4)));
+      grant_s3 |-> !refilled_s3[best_s3][TOKEN_W-1] && (paths_s3_q > PATHS_W'(best_s3)));
 
   // Cover points
   c_grant_paths_1 :
-  cover property (@(posedge clk) disable iff (!rst_n) grant_s4 && (paths_s4_q == PATHS_W'(1)));
+  cover property (@(posedge clk) disable iff (!rst_n) grant_s3 && (paths_s3_q == PATHS_W'(1)));
 
   c_grant_paths_4 :
-  cover property (@(posedge clk) disable iff (!rst_n) grant_s4 && (paths_s4_q == PATHS_W'(4)));
+  cover property (@(posedge clk) disable iff (!rst_n) grant_s3 && (paths_s3_q == PATHS_W'(4)));
 
   c_grant_mss_64 :
-  cover property (@(posedge clk) disable iff (!rst_n) grant_s4 && (mss_s4_q == MSS_W'(MSS_MIN)));
+  cover property (@(posedge clk) disable iff (!rst_n) grant_s3 && (mss_s3_q == MSS_W'(MSS_MIN)));
 
   c_grant_mss_9216 :
-  cover property (@(posedge clk) disable iff (!rst_n) grant_s4 && (mss_s4_q == MSS_W'(MSS_MAX)));
+  cover property (@(posedge clk) disable iff (!rst_n) grant_s3 && (mss_s3_q == MSS_W'(MSS_MAX)));
 
   c_tokens_at_cap :
-  cover property (@(posedge clk) disable iff (!rst_n) valid_q[4] && (capped_s4 != '0));
+  cover property (@(posedge clk) disable iff (!rst_n) valid_q[3] && (capped_s3 != '0));
 
   c_tokens_negative :
   cover property (@(posedge clk) disable iff (!rst_n)
-      grant_s4 && tokens_new_s4[best_s4][TOKEN_W-1]);
+      grant_s3 && tokens_new_s3[best_s3][TOKEN_W-1]);
 
   c_no_path_up :
   cover property (@(posedge clk) disable iff (!rst_n)
       pipe_sched_update_valid && !update_any_up);
 
   c_doorbell_grant :
-  cover property (@(posedge clk) disable iff (!rst_n) grant_s4 && doorbell_s4);
+  cover property (@(posedge clk) disable iff (!rst_n) grant_s3 && doorbell_s3);
 
   c_overflow_drop :
   cover property (@(posedge clk) disable iff (!rst_n) pipe_regs_overflow_drop);
@@ -247,11 +238,11 @@ bind frb_cc_pipe frb_cc_pipe_chk #(
     .rst_n                   (rst_n),
     .take_s0                 (take_s0),
     .tick_take               (tick_take),
-    .forced_valid            (forced_valid),
+    .own_slot                (own_slot),
     .take_flow               (ctl_s0.flow),
     .valid_q                 (valid_q),
-    .stage_flow              ({ctl_q[7].flow, ctl_q[6].flow, ctl_q[5].flow, ctl_q[4].flow,
-                               ctl_q[3].flow, ctl_q[2].flow, ctl_q[1].flow}),
+    .stage_flow              ({ctl_q[6].flow, ctl_q[5].flow, ctl_q[4].flow, ctl_q[3].flow,
+                               ctl_q[2].flow, ctl_q[1].flow}),
     .active_q                (active_q),
     .tick_lock_valid         (tick_lock_valid),
     .tick_lock_flow          (tick_lock_flow),
@@ -279,18 +270,18 @@ bind frb_cc_pipe frb_cc_pipe_chk #(
     .update_any_up           (pipe_sched_update.any_up),
     .pipe_rate_valid         (pipe_rate_valid),
     .rate_entry_expected     (valid_q[ENTRY_STAGE] && ((ctl_q[ENTRY_STAGE].kind == PASS_TICK) ||
-                              ((ctl_q[ENTRY_STAGE].kind == PASS_ENABLE) && !access_error_q))),
+                              ((ctl_q[ENTRY_STAGE].kind == PASS_ENABLE) && !access_error))),
     .rate_pipe_valid         (rate_pipe_valid),
     .rate_result_expected    (valid_q[WRITE_STAGE] && ((ctl_q[WRITE_STAGE].kind == PASS_TICK) ||
-                              ((ctl_q[WRITE_STAGE].kind == PASS_ENABLE) && !access_error_q))),
+                              ((ctl_q[WRITE_STAGE].kind == PASS_ENABLE) && !access_error))),
     .pipe_regs_overflow_drop (pipe_regs_overflow_drop),
     .paths_s1                (head_rd.settings.paths),
     .mss_s1                  (head_rd.settings.mss),
-    .grant_s4                (grant_s4),
-    .doorbell_s4             (ctl_q[4].kind == PASS_DOORBELL),
-    .eligible_s4             (eligible_s4),
-    .capped_s4               (capped_s4),
-    .refilled_s4             (refilled_s4),
-    .tokens_new_s4           (tokens_new_s4),
-    .best_s4                 (best_s4)
+    .grant_s3                (grant_s3),
+    .doorbell_s3             (ctl_q[DECIDE_STAGE].kind == PASS_DOORBELL),
+    .eligible_s3             (eligible_s3),
+    .capped_s3               (capped_s3),
+    .refilled_s3             (refilled_s3),
+    .tokens_new_s3           (tokens_new_s3),
+    .best_s3                 (best_s3)
 );

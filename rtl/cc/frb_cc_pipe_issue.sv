@@ -1,0 +1,203 @@
+// Event pipeline issue
+
+module frb_cc_pipe_issue
+  import frb_cc_pkg::*;
+  import frb_cc_pipe_pkg::*;
+(
+    input  logic                 clk,
+    input  logic                 rst_n,
+    input  logic                 init_done,
+    input  logic                 tick_pipe_valid,
+    input  logic [ FLOW_W-1:0]   tick_pipe_flow,
+    input  logic [  FLOWS-1:0]   sched_enabled,
+    input  logic                 tick_lock_valid,
+    input  logic [ FLOW_W-1:0]   tick_lock_flow,
+    input  logic [  FLOWS-1:0]   active,
+    input  logic                 regs_pipe_access_valid,
+    input  logic [ FLOW_W-1:0]   access_flow,
+    input  logic                 access_enable,
+    input  logic                 access_open,
+    input  logic                 doorbell_pipe_valid,
+    input  logic [ FLOW_W-1:0]   doorbell_flow,
+    input  logic                 sched_pipe_attempt_valid,
+    input  logic [ FLOW_W-1:0]   sched_pipe_attempt_flow,
+    input  logic                 grant_pipe_credit,
+    input  logic [PATHS_W-1:0]   tick_paths,
+    output logic                 tick_take,
+    output logic                 access_take,
+    output logic                 pipe_doorbell_ready,
+    output logic                 pipe_sched_attempt_ready,
+    output logic                 own_slot,
+    output logic                 tick_running,
+    output logic                 take_s0,
+    output ctl_t                 ctl_s0
+);
+
+  // A tick's refresh pass reads the row once its last path is written
+  localparam int REFRESH_GAP = WRITE_STAGE;
+  localparam int COUNT_W = 4;
+
+  // Doorbell and refresh passes bypass the scheduler's pending check, so
+  // they may grant only when the doorbell head has not waited for the last
+  // DB_QUEUE_DEPTH cycles. The queue then holds no doorbell old enough for
+  // the doorbell window to require it in this pass's grant.
+  localparam int QUIET = DB_QUEUE_DEPTH;
+  localparam int QUIET_W = $clog2(QUIET + 1);
+
+  typedef enum logic [1:0] {
+    OP_IDLE,
+    OP_TICK,
+    OP_ENABLE
+  } op_e;
+
+  op_e                  op_state_q;
+  logic [COUNT_W-1:0]   op_count_q;
+  logic [ FLOW_W-1:0]   op_flow_q;
+  logic [COUNT_W-1:0]   refresh_count;
+  ctl_t                 own_ctl;
+  logic                 doorbell_free;
+  logic                 slot_free;
+  logic                 doorbell_take;
+  logic                 attempt_take;
+  logic                 turn_doorbell_q;
+  logic [QUIET_W-1:0]   doorbell_quiet_q;
+  logic                 doorbell_settled;
+
+  // A flow is free when it is outside the pipeline and not locked for its tick
+  function automatic logic flow_free(input logic [FLOW_W-1:0] flow, input logic [FLOWS-1:0] held,
+                                     input logic lock_valid, input logic [FLOW_W-1:0] lock_flow);
+    return !held[flow] && !(lock_valid && (lock_flow == flow));
+  endfunction
+
+  // Take the tick of an enabled flow in its own cycle
+  assign tick_take = tick_pipe_valid && sched_enabled[tick_pipe_flow];
+
+  // Slots that a running tick or enable owns: a tick's paths one a cycle,
+  // then its refresh pass, and an enable's four paths
+  assign refresh_count = COUNT_W'(tick_paths) + COUNT_W'(REFRESH_GAP);
+
+  always_comb begin
+    own_slot = 1'b0;
+    own_ctl  = '{kind: PASS_TICK, flow: op_flow_q, sub: op_count_q[PATH_W-1:0], reserved: 1'b0};
+    case (op_state_q)
+      OP_TICK: begin
+        if ((op_count_q == COUNT_W'(1)) ||
+            ((op_count_q == COUNT_W'(2)) && (tick_paths > PATHS_W'(2))) ||
+            ((op_count_q == COUNT_W'(3)) && (tick_paths > PATHS_W'(3)))) begin
+          own_slot = 1'b1;
+        end else if (op_count_q == refresh_count) begin
+          own_slot         = 1'b1;
+          own_ctl.kind     = PASS_REFRESH;
+          own_ctl.sub      = '0;
+          own_ctl.reserved = grant_pipe_credit && doorbell_settled;
+        end
+      end
+      OP_ENABLE: begin
+        own_slot     = 1'b1;
+        own_ctl.kind = PASS_ENABLE;
+      end
+      default: begin
+      end
+    endcase
+  end
+
+  assign tick_running = op_state_q == OP_TICK;
+
+  // Register accesses wait for the clearing after reset. An enable also
+  // waits for ticks, so that its four slots and datapath entries meet none.
+  assign access_take = regs_pipe_access_valid && init_done && !tick_take && !own_slot &&
+      !access_open && flow_free(access_flow, active, tick_lock_valid, tick_lock_flow) &&
+      (!access_enable || ((op_state_q == OP_IDLE) && !tick_lock_valid));
+
+  // Doorbells and grant attempts take turns
+  assign slot_free = init_done && !tick_take && !own_slot && !access_take;
+  assign doorbell_free = flow_free(doorbell_flow, active, tick_lock_valid, tick_lock_flow);
+  assign pipe_doorbell_ready = slot_free && doorbell_free &&
+      (turn_doorbell_q || !sched_pipe_attempt_valid);
+  assign pipe_sched_attempt_ready = slot_free &&
+      !(doorbell_pipe_valid && doorbell_free && turn_doorbell_q);
+  assign doorbell_take = doorbell_pipe_valid && pipe_doorbell_ready;
+  assign attempt_take = sched_pipe_attempt_valid && pipe_sched_attempt_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      turn_doorbell_q <= 1'b0;
+    end else if (doorbell_take) begin
+      turn_doorbell_q <= 1'b0;
+    end else if (attempt_take) begin
+      turn_doorbell_q <= 1'b1;
+    end
+  end
+
+  // Count the cycles since the doorbell head last waited
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      doorbell_quiet_q <= '0;
+    end else if (doorbell_pipe_valid && !pipe_doorbell_ready) begin
+      doorbell_quiet_q <= '0;
+    end else if (doorbell_quiet_q != QUIET_W'(QUIET)) begin
+      doorbell_quiet_q <= doorbell_quiet_q + 1'b1;
+    end
+  end
+
+  assign doorbell_settled = doorbell_quiet_q == QUIET_W'(QUIET);
+
+  // Pick the event of this cycle
+  always_comb begin
+    take_s0 = 1'b1;
+    ctl_s0  = '{kind: PASS_TICK, flow: tick_pipe_flow, sub: '0, reserved: 1'b0};
+    if (tick_take) begin
+      ctl_s0 = '{kind: PASS_TICK, flow: tick_pipe_flow, sub: '0, reserved: 1'b0};
+    end else if (own_slot) begin
+      ctl_s0 = own_ctl;
+    end else if (access_take) begin
+      ctl_s0 = '{
+          kind: access_enable ? PASS_ENABLE : PASS_ACCESS,
+          flow: access_flow,
+          sub: '0,
+          reserved: 1'b0
+      };
+    end else if (doorbell_take) begin
+      ctl_s0 = '{
+          kind: PASS_DOORBELL,
+          flow: doorbell_flow,
+          sub: '0,
+          reserved: grant_pipe_credit && doorbell_settled
+      };
+    end else if (attempt_take) begin
+      ctl_s0 = '{kind: PASS_ATTEMPT, flow: sched_pipe_attempt_flow, sub: '0, reserved: 1'b1};
+    end else begin
+      take_s0 = 1'b0;
+    end
+  end
+
+  // Step the operation sequencer
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      op_state_q <= OP_IDLE;
+      op_count_q <= '0;
+      op_flow_q  <= '0;
+    end else if (tick_take) begin
+      op_state_q <= OP_TICK;
+      op_count_q <= COUNT_W'(1);
+      op_flow_q  <= tick_pipe_flow;
+    end else if (access_take && access_enable) begin
+      op_state_q <= OP_ENABLE;
+      op_count_q <= COUNT_W'(1);
+      op_flow_q  <= access_flow;
+    end else if (op_state_q != OP_IDLE) begin
+      op_count_q <= op_count_q + 1'b1;
+      if ((op_state_q == OP_ENABLE) && (op_count_q == COUNT_W'(PATHS - 1))) begin
+        op_state_q <= OP_IDLE;
+      end
+      if ((op_state_q == OP_TICK) && own_slot && (own_ctl.kind == PASS_REFRESH)) begin
+        op_state_q <= OP_IDLE;
+      end
+    end
+  end
+
+  if (QUIET > DB_WINDOW - 2) begin : g_quiet_check
+    $error("frb_cc_pipe_issue needs a doorbell queue shorter than the doorbell window");
+  end
+
+endmodule
