@@ -57,7 +57,7 @@ package frb_cc_pkg;
 
   // New events of a flow stay out of the pipeline this many cycles before
   // its tick, so the tick always finds the flow free
-  localparam int TICK_LEAD = 7;
+  localparam int TICK_LEAD = 6;
 
   // Cycles from a path entering the rate datapath to its result
   localparam int RATE_LATENCY = 3;
