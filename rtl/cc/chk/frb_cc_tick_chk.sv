@@ -75,39 +75,44 @@ module frb_cc_tick_chk
   assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> tick_time == $past(tick_time) + 1);
 
   // Schedule
+  a_period_legal :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (period >= PERIOD_W'(PERIOD_MIN)) && (period <= PERIOD_W'(PERIOD_MAX)));
+
   a_tick_on_its_cycle :
-  assert property (@(posedge clk) disable iff (!rst_n || !period_settled)
-    tick_pipe_valid == expect_tick);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    period_settled |-> tick_pipe_valid == expect_tick);
 
   a_tick_flow :
-  assert property (@(posedge clk) disable iff (!rst_n || !period_settled)
-    tick_pipe_valid |-> tick_pipe_flow == slot);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    period_settled && tick_pipe_valid |-> tick_pipe_flow == slot);
 
   a_tick_spacing :
-  assert property (@(posedge clk) disable iff (!rst_n || !period_settled)
-    tick_pipe_valid && seen_q |-> gap_q == slot_length && tick_pipe_flow == last_flow_q + 1'b1);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    period_settled && tick_pipe_valid && seen_q |->
+      gap_q == slot_length && tick_pipe_flow == last_flow_q + 1'b1);
 
   a_tick_not_missed :
-  assert property (@(posedge clk) disable iff (!rst_n || !period_settled)
-    seen_q && gap_q >= slot_length |-> tick_pipe_valid);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    period_settled && seen_q && gap_q >= slot_length |-> tick_pipe_valid);
 
   a_tick_rotation :
-  assert property (@(posedge clk) disable iff (!rst_n || !period_settled)
-    tick_pipe_valid |-> tick_pipe_rotation.period_mod4 == period_number[1:0] &&
+  assert property (@(posedge clk) disable iff (!rst_n)
+    period_settled && tick_pipe_valid |-> tick_pipe_rotation.period_mod4 == period_number[1:0] &&
       32'(tick_pipe_rotation.period_mod3) == period_number % 3);
 
   // Lock window before every tick
   a_lock_window :
-  assert property (@(posedge clk) disable iff (!rst_n || !period_settled)
-    tick_lock_valid == expect_lock);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    period_settled |-> tick_lock_valid == expect_lock);
 
   a_lock_flow :
-  assert property (@(posedge clk) disable iff (!rst_n || !period_settled)
-    tick_lock_valid |-> tick_lock_flow == expect_lock_flow);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    period_settled && tick_lock_valid |-> tick_lock_flow == expect_lock_flow);
 
   a_lock_before_tick :
-  assert property (@(posedge clk) disable iff (!rst_n || !period_settled)
-    tick_lock_valid |-> ##[0:TICK_LEAD] tick_pipe_valid);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    period_settled && tick_lock_valid |-> ##[0:TICK_LEAD] (tick_pipe_valid || !period_settled));
 
   a_lock_names_tick :
   assert property (@(posedge clk) disable iff (!rst_n)
