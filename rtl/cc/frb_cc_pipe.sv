@@ -775,6 +775,11 @@ module frb_cc_pipe
     $error("frb_cc_pipe needs TICK_LEAD of at least its writing stage");
   end
 
+  // A grant may be skipped only when its stamp lies within the disable window
+  if (DECIDE_STAGE - STAMP_STAGE > DISABLE_WINDOW) begin : g_window_check
+    $error("frb_cc_pipe checks the enable later than the disable window allows");
+  end
+
   // The datapath answers exactly when the writing stage expects it
   if (ENTRY_STAGE + RATE_LATENCY != WRITE_STAGE) begin : g_latency_check
     $error("frb_cc_pipe expects the rate datapath's result in its writing stage");

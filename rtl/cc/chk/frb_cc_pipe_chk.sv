@@ -5,9 +5,8 @@
 
 module frb_cc_pipe_chk
   import frb_cc_pkg::*;
-#(
-    parameter int STAGES = 6
-) (
+  import frb_cc_pipe_pkg::*;
+(
     input logic                                clk,
     input logic                                rst_n,
     input logic                                take_s0,
@@ -42,9 +41,8 @@ module frb_cc_pipe_chk
     input logic         [FLOW_W-1:0]           update_flow,
     input logic                                update_any_up,
     input logic                                pipe_rate_valid,
-    input logic                                rate_entry_expected,
+    input logic         [STAGES:1]             stage_rate,
     input logic                                rate_pipe_valid,
-    input logic                                rate_result_expected,
     input logic                                pipe_regs_overflow_drop,
     input logic         [PATHS_W-1:0]          paths_s1,
     input logic         [MSS_W-1:0]            mss_s1,
@@ -110,6 +108,11 @@ module frb_cc_pipe_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       take_s0 && !(own_slot && !tick_take) |-> (flow_in_stage == '0));
 
+  // A slot owned by a tick or enable meets only that operation's own passes
+  a_own_slot_op :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      take_s0 && own_slot && !tick_take |-> ((flow_in_stage & ~stage_rate) == '0));
+
   a_interlock_active :
   assert property (@(posedge clk) disable iff (!rst_n)
       take_s0 && !(own_slot && !tick_take) |-> !active_q[take_flow]);
@@ -173,10 +176,16 @@ module frb_cc_pipe_chk
 
   // The rate datapath sees only ticks and enables, and answers on time
   a_rate_entry :
-  assert property (@(posedge clk) disable iff (!rst_n) pipe_rate_valid == rate_entry_expected);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pipe_rate_valid |-> valid_q[ENTRY_STAGE] && stage_rate[ENTRY_STAGE]);
+
+  a_rate_latency :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pipe_rate_valid |-> ##RATE_LATENCY rate_pipe_valid);
 
   a_rate_result :
-  assert property (@(posedge clk) disable iff (!rst_n) rate_pipe_valid == rate_result_expected);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rate_pipe_valid |-> valid_q[WRITE_STAGE] && stage_rate[WRITE_STAGE]);
 
   // Grant legality: an eligible path with the most tokens, ties to the lowest
   always_comb begin
@@ -231,9 +240,7 @@ module frb_cc_pipe_chk
 
 endmodule
 
-bind frb_cc_pipe frb_cc_pipe_chk #(
-    .STAGES(STAGES)
-) u_pipe_chk (
+bind frb_cc_pipe frb_cc_pipe_chk u_pipe_chk (
     .clk                     (clk),
     .rst_n                   (rst_n),
     .take_s0                 (take_s0),
@@ -269,11 +276,13 @@ bind frb_cc_pipe frb_cc_pipe_chk #(
     .update_flow             (pipe_sched_update.flow),
     .update_any_up           (pipe_sched_update.any_up),
     .pipe_rate_valid         (pipe_rate_valid),
-    .rate_entry_expected     (valid_q[ENTRY_STAGE] && ((ctl_q[ENTRY_STAGE].kind == PASS_TICK) ||
-                              ((ctl_q[ENTRY_STAGE].kind == PASS_ENABLE) && !access_error))),
+    .stage_rate              ({ctl_q[6].kind inside {PASS_TICK, PASS_ENABLE},
+                               ctl_q[5].kind inside {PASS_TICK, PASS_ENABLE},
+                               ctl_q[4].kind inside {PASS_TICK, PASS_ENABLE},
+                               ctl_q[3].kind inside {PASS_TICK, PASS_ENABLE},
+                               ctl_q[2].kind inside {PASS_TICK, PASS_ENABLE},
+                               ctl_q[1].kind inside {PASS_TICK, PASS_ENABLE}}),
     .rate_pipe_valid         (rate_pipe_valid),
-    .rate_result_expected    (valid_q[WRITE_STAGE] && ((ctl_q[WRITE_STAGE].kind == PASS_TICK) ||
-                              ((ctl_q[WRITE_STAGE].kind == PASS_ENABLE) && !access_error))),
     .pipe_regs_overflow_drop (pipe_regs_overflow_drop),
     .paths_s1                (head_rd.settings.paths),
     .mss_s1                  (head_rd.settings.mss),
