@@ -22,8 +22,6 @@ int cc_model_emulation(uint32_t seed, uint32_t cycles);
 
 #define FLOWS 8
 #define PATHS 4
-#define PERIOD 10
-#define BURST 4000
 #define FIFO_DEPTH 8
 #define MAX_QUEUE 64
 #define MAX_LATE 100000
@@ -115,6 +113,8 @@ static uint32_t visible_now;
 static uint32_t irq_enable;
 static uint32_t state_select;
 static access_t access;
+static uint32_t period;
+static uint32_t burst;
 static uint32_t rate_min;
 static uint32_t line_rate;
 static uint32_t rate_ai;
@@ -159,7 +159,7 @@ static uint32_t share(uint32_t max_rate, uint32_t paths) {
 
 static int64_t tokens_at(const path_t *p, int64_t t) {
   int64_t value;
-  int64_t cap = (int64_t)BURST << 12;
+  int64_t cap = (int64_t)burst << 12;
   if (!p->up || t <= p->stamp) return p->tokens;
   value = p->tokens + (int64_t)p->rc * (t - p->stamp);
   return value > cap ? (p->tokens > cap ? p->tokens : cap) : value;
@@ -172,8 +172,8 @@ static void refill(path_t *p, int64_t t) {
 }
 
 static int tick_flow(int64_t t) {
-  if (t & ((1 << (PERIOD - 6)) - 1)) return -1;
-  return (int)((t >> (PERIOD - 6)) & 63);
+  if (t & ((INT64_C(1) << (period - 6)) - 1)) return -1;
+  return (int)((t >> (period - 6)) & 63);
 }
 
 static int busy(int index) {
@@ -228,7 +228,7 @@ static void tick(int index) {
   }
   for (uint32_t k = 0; k < paths; k++) refill(&f->path[k], now);
 
-  start = (uint32_t)((now >> PERIOD) % paths);
+  start = (uint32_t)((now >> period) % paths);
   for (uint32_t n = 0; n < paths; n++) {
     path_t *p = &f->path[(start + n) % paths];
     int kind = p->recorded;
@@ -324,13 +324,13 @@ static uint32_t global_value(uint32_t addr) {
     case 0x0C:
       return irq_enable;
     case 0x40:
-      return PERIOD;
+      return period;
     case 0x44:
       return rate_min;
     case 0x48:
       return line_rate;
     case 0x4C:
-      return BURST;
+      return burst;
     case 0x50:
       return rate_ai;
     case 0x54:
@@ -360,8 +360,14 @@ static int write_parameter(uint32_t addr, uint32_t value) {
   uint32_t mask = 0xFFFFF;
   int locked = 0;
   switch (addr) {
+    case 0x40:
+      field = &period, mask = 31, low = 10, high = 17, locked = 1;
+      break;
     case 0x44:
       field = &rate_min, low = 1, high = line_rate, locked = 1;
+      break;
+    case 0x4C:
+      field = &burst, mask = 0xFFFF, low = 64, high = 65535, locked = 1;
       break;
     case 0x48:
       field = &line_rate, low = rate_min, locked = 1;
@@ -492,8 +498,12 @@ static uint32_t draw_write_value(uint32_t addr) {
     case 0x08:
     case 0x0C:
       return draw_range(0, 7);
+    case 0x40:
+      return draw_range(9, 18);
     case 0x44:
       return draw_range(0, 600);
+    case 0x4C:
+      return draw() % 2 ? draw_range(50, 70000) : draw_range(1000, 5000);
     case 0x5C:
       return draw_range(0, 12);
     case 0x60:
@@ -510,14 +520,31 @@ static uint32_t draw_write_value(uint32_t addr) {
 }
 
 static void start_access(void) {
-  static const uint32_t globals[] = {0x00, 0x04, 0x08, 0x0C, 0x10, 0x14, 0x18, 0x1C, 0x20, 0x24, 0x28,
-                                     0x2C, 0x30, 0x34, 0x38, 0x44, 0x48, 0x50, 0x54, 0x58, 0x5C, 0x60,
+  static const uint32_t globals[] = {0x00, 0x04, 0x08, 0x0C, 0x10, 0x14, 0x18, 0x1C, 0x20, 0x24, 0x28, 0x2C,
+                                     0x30, 0x34, 0x38, 0x40, 0x44, 0x48, 0x4C, 0x50, 0x54, 0x58, 0x5C, 0x60,
                                      0x64, 0x68, 0x80, 0x84, 0x88, 0x8C, 0x90, 0x94, 0x98, 0x9C, 0xA0};
   uint32_t addr;
   int pipeline;
   memset(&access, 0, sizeof(access));
   access.active = 1;
   access.setup = now;
+
+  /* Now and then disable every flow and change the time base */
+  if (now % 50000 >= 40000 && now % 50000 < 42000) {
+    for (int index = 0; index < FLOWS && !access.write; index++) {
+      if (!flow[index].enabled) continue;
+      access.addr = 0x400 + 16 * (uint32_t)index + 0x8;
+      access.write = 1;
+    }
+    if (!access.write) {
+      access.addr = draw() % 2 ? 0x40 : 0x4C;
+      access.write = 1;
+      access.wdata = draw_write_value(access.addr);
+    }
+    access.complete = now + 1;
+    return;
+  }
+
   if (draw() % 2)
     addr = 0x400 + 16 * draw_range(0, FLOWS - 1) + 4 * draw_range(0, 3);
   else
@@ -659,9 +686,7 @@ static void step_access(void) {
     complete_read();
 }
 
-static void reset_engine(uint32_t seed) {
-  state = 0x9E3779B97F4A7C15ull ^ ((uint64_t)seed << 17) ^ seed;
-  if (state == 0) state = 1;
+static void reset_engine(void) {
   memset(flow, 0, sizeof(flow));
   for (int i = 0; i < 64; i++) {
     flow[i].config = 1024u << 16 | 1u;
@@ -676,6 +701,8 @@ static void reset_engine(uint32_t seed) {
   irq_enable = 0;
   state_select = 0;
   memset(&access, 0, sizeof(access));
+  period = 12;
+  burst = 0x4000;
   rate_min = 0x100;
   line_rate = 0xFFFFF;
   rate_ai = 0x400;
@@ -689,31 +716,49 @@ static void reset_engine(uint32_t seed) {
 
 int cc_model_emulation(uint32_t seed, uint32_t cycles) {
   int errors_before;
+  uint32_t resets = 0;
 
-  reset_engine(seed);
+  state = 0x9E3779B97F4A7C15ull ^ ((uint64_t)seed << 17) ^ seed;
+  if (state == 0) state = 1;
   grants = 0;
+  reset_engine();
   frb_cc_model_reset();
   errors_before = frb_cc_model_errors();
+  now = 0;
 
-  /* Set the time base while every flow is disabled */
-  frb_cc_model_apb(0, 1, 1, 0x40, PERIOD, 0xF, 0, 0);
-  frb_cc_model_apb(2, 3, 1, 0x4C, BURST, 0xF, 0, 0);
-
-  for (now = 4; now <= (int64_t)cycles; now++) {
+  for (uint32_t cycle = 0; cycle < cycles; cycle++, now++) {
     int flow_tick = tick_flow(now);
-    uint32_t feedback_odds = (now / 100000) % 2 ? 40 : 400;
+    uint32_t feedback_odds = (cycle / 100000) % 2 ? 40 : 400;
+
+    /* Reset under traffic now and then, which restarts the time counter */
+    if (cycle % 250000 == 249999) {
+      frb_cc_model_reset();
+      reset_engine();
+      now = 0;
+      resets++;
+      continue;
+    }
+
+    /* Shorten the tick period and the burst while every flow is disabled */
+    if (now == 2) {
+      frb_cc_model_apb(0, 1, 1, 0x40, 10, 0xF, 0, 0);
+      frb_cc_model_apb(2, 3, 1, 0x4C, 4000, 0xF, 0, 0);
+      period = 10;
+      burst = 4000;
+    }
+
     make_visible();
     if (flow_tick >= 0 && flow_tick < FLOWS) tick(flow_tick);
     apply_doorbells();
     decide_grant();
     send_grant();
-    if (draw() % 6 == 0) take_doorbell();
-    if (draw() % feedback_odds == 0) take_feedback();
-    step_access();
+    if (now > 4 && draw() % 6 == 0) take_doorbell();
+    if (now > 4 && draw() % feedback_odds == 0) take_feedback();
+    if (now > 4) step_access();
     frb_cc_model_cycle((uint32_t)now);
-    if (now % 100000 == 0)
-      printf("emulation: cycle %lld, %llu grants, %d model checks\n", (long long)now, (unsigned long long)grants,
-             frb_cc_model_checks());
+    if (cycle % 100000 == 0)
+      printf("emulation: cycle %u, %llu grants, %u resets, %d model checks\n", cycle, (unsigned long long)grants,
+             resets, frb_cc_model_checks());
   }
   frb_cc_model_finish((uint32_t)now, 0);
   return frb_cc_model_errors() - errors_before;
