@@ -76,8 +76,7 @@ class frb_cc_tb_corner extends frb_cc_tb_directed;
     feedback(7, 0, 3);
     wait_streams_idle();
     down_tick = score.next_tick(6, now());
-    wait_until(score.next_tick(7, now()) + 4);
-    wait_until(down_tick + 4);
+    wait_until(score.next_tick(7, now()) + 40);
     flow_status(6, status);
     expect_true(status[STATUS_PATHS_UP_LSB+:PATHS] == 0, $sformatf(
                 "flow 6 PATHS_UP %b after both paths timed out", status[STATUS_PATHS_UP_LSB+:PATHS]));
@@ -94,7 +93,7 @@ class frb_cc_tb_corner extends frb_cc_tb_directed;
                 "flow 6 granted at %0d with no path up since %0d", score.flow[6].last_grant_time,
                 down_tick));
     check_rates(6, "both paths down");
-    wait_until(up_tick + 4);
+    wait_until(up_tick + 40);
     flow_status(6, status);
     expect_true(status[STATUS_PATHS_UP_LSB+:PATHS] == 4'b0011, $sformatf(
                 "flow 6 PATHS_UP %b after the hold-down", status[STATUS_PATHS_UP_LSB+:PATHS]));
@@ -191,7 +190,7 @@ class frb_cc_tb_corner extends frb_cc_tb_directed;
       if (round == 1) wait_until(tau + 4);
       expect_true(round == 1 || now() < tau - 80, "disable and enable did not fit before the tick");
       enable(3);
-      wait_until(tau + 4);
+      wait_until(score.next_tick(3, now()) + 40);
       flow_status(3, status);
       expect_true(status[STATUS_PATHS_UP_LSB+:PATHS] == 4'b1111, $sformatf(
                   "round %0d: PATHS_UP %b after the tick, enable should have cleared the time-out",
@@ -243,6 +242,51 @@ class frb_cc_tb_corner extends frb_cc_tb_directed;
              score.flow[9].accepted);
     enable(9);
     doorbell(9, 3000);
+    final_check();
+  endtask
+
+  // Global parameter writes at every offset around a tick of an enabled flow
+  task test_param_writes();
+    logic [31:0] data;
+    bit slverr, done;
+    longint setup;
+    set_param(REG_PERIOD, 10);
+    start_flow(1, 2, 0, 1024, 'hFFFFF);
+    for (int offset = -24; offset <= 8; offset++) begin
+      longint tau = score.next_tick(1, now() + 60);
+      wait_until(tau + offset);
+      apb.transfer(1, REG_RATE_AI, 32'h400 + offset, 4'hf, data, slverr, done, setup);
+      $display("[%0d] RATE_AI write set up at tick %0d plus %0d completed in cycle %0d", now(), tau,
+               setup - tau, now() - 1);
+    end
+    final_check();
+  endtask
+
+  // ------------------------------------------------------------------
+  // Slow paths whose debt takes many periods to pay back
+  // ------------------------------------------------------------------
+
+  task test_slow_pacing();
+    int flows[4] = '{2, 17, 40, 63};
+    int mss[4] = '{6815, 9216, 3000, 1500};
+    longint max_rate[4] = '{520, 1200, 300, 4000};
+    set_param(REG_PERIOD, 10);
+    set_param(REG_RATE_MIN, 16);
+    set_param(REG_BURST, 2164);
+    foreach (flows[i]) start_flow(flows[i], i % 2 + 2, 1, mss[i], max_rate[i]);
+    foreach (flows[i]) doorbell(flows[i], 1390);
+    cycles(50);
+    foreach (flows[i]) doorbell(flows[i], 16199 + 5000 * i);
+    for (int i = 0; i < 8; i++) begin
+      cycles(5000);
+      $display("[%0d] slow pacing: %0d grants", now(), score.grants_shown);
+    end
+    foreach (flows[i]) begin
+      frb_cc_tb_flow fl = score.flow[flows[i]];
+      $display("[%0d] flow %0d: rate %0d a path, %0d grants, least room under the bound %0d bytes",
+               now(), flows[i], fl.rate, fl.grants, fl.worst_margin / TOKEN_ONE);
+      disable_flow(flows[i]);
+    end
     final_check();
   endtask
 

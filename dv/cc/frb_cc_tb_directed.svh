@@ -184,7 +184,6 @@ class frb_cc_tb_directed extends frb_cc_tb_env;
       if (lows[i] > 0) write_expect(params[i], 32'(lows[i] - 1), 1, {name, " below its range"});
       write_expect(params[i], 32'(lows[i]), 0, {name, " at its least value"});
       read_expect(params[i], 32'(lows[i]), '1, name);
-      if (params[i] == REG_RATE_MIN) write_expect(REG_RATE_MIN, 32'(RATE_MIN_RESET), 0, name);
       write_expect(params[i], 32'(highs[i]), 0, {name, " at its greatest value"});
       read_expect(params[i], 32'(highs[i]), '1, name);
       if (params[i] inside {REG_PERIOD, REG_ALPHA_SHIFT, REG_RECOVERY_STEPS, REG_BYTE_SHIFT})
@@ -371,6 +370,7 @@ class frb_cc_tb_directed extends frb_cc_tb_env;
       default: ;
     endcase
     if (write) read_expect(addr, wdata, '1, "write made in cycle 0");
+    cycles(16);
     read_expect(REG_CNT_DOORBELL_DROPS, 1, '1, "doorbell of cycle 0 dropped");
     read_expect(REG_CNT_FEEDBACK_DROPS, 1, '1, "feedback of cycle 0 dropped");
     read_expect(REG_IRQ_STATUS, 3, '1, "IRQ_STATUS after the drops of cycle 0");
@@ -389,11 +389,14 @@ class frb_cc_tb_directed extends frb_cc_tb_env;
     wait_drained();
     cycles(40);
     $display("[%0d] reset while idle", now());
-    assert_reset();
+    pulse_reset(3);
+    check_reset_values("after reset");
+
+    // An access, a doorbell and a feedback in cycle 0
     for (int round = 0; round < 5; round++) begin
+      $display("[%0d] reset with stimulus in its first cycle, round %0d", now(), round);
+      assert_reset();
       first_cycle(round);
-      if (round == 0) check_reset_values("after reset", 0);
-      if (round < 4) assert_reset();
     end
     final_check();
   endtask
@@ -417,8 +420,12 @@ class frb_cc_tb_directed extends frb_cc_tb_env;
       assert_reset();
       sink.stall = 0;
       sink.mode = 0;
-      first_cycle(round + 2);
-      check_reset_values("after reset under traffic", 0);
+      if (round % 2 == 0) begin
+        first_cycle(round + 2);
+      end else begin
+        release_reset(4);
+        check_reset_values("after reset under traffic", 0);
+      end
       cycles(200);
     end
 
@@ -437,6 +444,7 @@ class frb_cc_tb_directed extends frb_cc_tb_env;
     set_param(REG_IRQ_ENABLE, 7);
     set_param(REG_PERIOD, 10);
     set_param(REG_HOLD_TICKS, 1);
+    set_param(REG_RATE_MIN, 1);
 
     // Doorbells of zero bytes and for disabled flows
     $display("[%0d] doorbell drops", now());
@@ -456,7 +464,6 @@ class frb_cc_tb_directed extends frb_cc_tb_env;
     // of 64 bytes takes 2^18 cycles to pay back, so no grant can pass while
     // the doorbells below are applied.
     $display("[%0d] unsent overflow", now());
-    write_expect(REG_RATE_MIN, 1, 0, "RATE_MIN of one unit");
     start_flow(4, 1, 1, 64, 1);
     doorbell(4, 'hFFFF_FFFF);
     wait_streams_idle();
@@ -481,7 +488,6 @@ class frb_cc_tb_directed extends frb_cc_tb_env;
     read_expect(REG_CNT_DOORBELL_DROPS, 5, '1, "two overflow drops");
     disable_flow(4);
     wait_not_busy(4);
-    write_expect(REG_RATE_MIN, 32'(RATE_MIN_RESET), 0, "RATE_MIN back");
     write_expect(REG_IRQ_STATUS, 7, 0, "clear IRQ_STATUS");
 
     // Feedback for a disabled flow, a path at or above K, and kind 0
@@ -499,6 +505,7 @@ class frb_cc_tb_directed extends frb_cc_tb_env;
     write_expect(REG_IRQ_STATUS, 2, 0, "clear FEEDBACK_DROP");
 
     // A time-out sets PATH_DOWN at the tick
+    clear_of_tick(1, 40);
     feedback(1, 0, 3);
     wait_streams_idle();
     wait_tick(1);

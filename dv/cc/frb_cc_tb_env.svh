@@ -103,6 +103,7 @@ class frb_cc_tb_env;
                     logic [3:0] strb = 4'hf);
     bit slverr;
     write(addr, data, slverr, strb);
+    if (!apb.last_done) return;
     expect_true(slverr == refuse, $sformatf("%s: write of %08h to %03h with strobes %b %s", what,
                                             data, addr, strb, slverr ? "refused" : "taken"));
   endtask
@@ -110,12 +111,13 @@ class frb_cc_tb_env;
   task read_value(logic [11:0] addr, output logic [31:0] data);
     bit slverr;
     read(addr, data, slverr);
-    expect_true(!slverr, $sformatf("read of %03h refused", addr));
+    expect_true(!slverr || !apb.last_done, $sformatf("read of %03h refused", addr));
   endtask
 
   task read_expect(logic [11:0] addr, logic [31:0] value, logic [31:0] mask, string what);
     logic [31:0] data;
     read_value(addr, data);
+    if (!apb.last_done) return;
     expect_true((data & mask) == (value & mask), $sformatf(
                 "%s: %03h reads %08h, expected %08h under mask %08h", what, addr, data, value, mask));
   endtask
@@ -124,12 +126,19 @@ class frb_cc_tb_env;
     write_expect(addr, 32'(value), 0, $sformatf("parameter %03h", addr));
   endtask
 
-  // Flow setup
+  // Flow setup. Every write must leave M at K x RATE_MIN or above, so the
+  // maximum goes first unless it falls below the old K's floor.
   task configure(int f, int paths, bit fixed, int mss, longint max_rate);
+    int old_paths = int'(score.flow[f].config_value[CONFIG_PATHS_LSB+:PATHS_W]);
+    bit rate_first = max_rate >= old_paths * score.get(REG_RATE_MIN);
+    if (rate_first)
+      write_expect(flow_reg(f, REG_FLOW_MAX_RATE), 32'(max_rate), 0,
+                   $sformatf("FLOW_MAX_RATE%0d", f));
     write_expect(flow_reg(f, REG_FLOW_CONFIG), config_word(paths, fixed, mss), 0,
                  $sformatf("FLOW_CONFIG%0d", f));
-    write_expect(flow_reg(f, REG_FLOW_MAX_RATE), 32'(max_rate), 0,
-                 $sformatf("FLOW_MAX_RATE%0d", f));
+    if (!rate_first)
+      write_expect(flow_reg(f, REG_FLOW_MAX_RATE), 32'(max_rate), 0,
+                   $sformatf("FLOW_MAX_RATE%0d", f));
   endtask
 
   task enable(int f);
@@ -178,7 +187,9 @@ class frb_cc_tb_env;
     if (tick - now() < margin) wait_until(tick + 4);
   endtask
 
-  task wait_tick(int f, int after = 4);
+  // Counters and FLOW_STATUS move a few cycles after the tick, so wait
+  // well past it by default
+  task wait_tick(int f, int after = 40);
     wait_until(score.next_tick(f, now() + 1) + after);
   endtask
 

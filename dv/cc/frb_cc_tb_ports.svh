@@ -63,16 +63,24 @@ class frb_cc_tb_stream_driver;
     join_none
   endtask
 
-  // Sample the handshake at the rising edge and drive at the falling one
+  // Sample the handshake at the rising edge and drive at the falling one.
+  // A reset pulse may fall between two falling edges, so the rising edge
+  // decides whether it cut the transfer.
   task run();
     bit taken;
+    bit cut;
     forever begin
       @(posedge vif.clk);
       taken = vif.rst_n === 1'b1 && handshake();
-      if (presenting && !taken && vif.rst_n === 1'b1) stall_cycles++;
+      cut = vif.rst_n !== 1'b1;
+      if (presenting && !taken && !cut) stall_cycles++;
       @(negedge vif.clk);
+      if (cut && presenting) begin
+        aborted++;
+        presenting = 0;
+        gap_left = 0;
+      end
       if (vif.rst_n !== 1'b1) begin
-        if (presenting) aborted++;
         presenting = 0;
         gap_left = 0;
         drive(0, '0);
@@ -151,6 +159,7 @@ class frb_cc_tb_apb;
   int errors;
   int checks;
   int longest_wait;
+  bit last_done;
 
   function new(virtual frb_cc_tb_if vif);
     this.vif = vif;
@@ -236,6 +245,7 @@ class frb_cc_tb_apb;
                                           write ? "write" : "read", addr, waits));
       end
     end
+    last_done = done;
     transfers++;
     if (slverr) refused++;
     last_progress = now();

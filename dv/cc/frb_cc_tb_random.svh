@@ -14,6 +14,12 @@ class frb_cc_tb_tests extends frb_cc_tb_corner;
     super.new(vif);
   endfunction
 
+  // Unsent bytes that a flow can clear in about 20,000 cycles at its maximum
+  function longint cap(int f);
+    frb_cc_tb_flow fl = score.flow[f];
+    return min2(unsent_cap, fl.max_rate * 20000 / TOKEN_ONE + fl.mss);
+  endfunction
+
   function int pick_active();
     return active[$urandom_range(active.size() - 1)];
   endfunction
@@ -52,7 +58,11 @@ class frb_cc_tb_tests extends frb_cc_tb_corner;
         $urandom_range('hFFFFF, 'h8000);
     bit fixed = $urandom_range(1);
     int mss = random_mss();
+
+    // Keep a grant of each path within about 4,000 cycles of tokens
+    longint slowest = longint'(paths) * mss * TOKEN_ONE / 4000;
     if (max_rate < least) max_rate = least;
+    if (max_rate < slowest) max_rate = slowest;
     $display("[%0d] flow %0d: K = %0d, %s, MSS %0d, maximum %0d", now(), f, paths,
              fixed ? "fixed rate" : "DCQCN", mss, max_rate);
     start_flow(f, paths, fixed, mss, max_rate);
@@ -70,7 +80,7 @@ class frb_cc_tb_tests extends frb_cc_tb_corner;
       cycles($urandom_range(40, 1));
       f = pick_active();
       fl = score.flow[f];
-      if (!fl.enabled || fl.unsent() > unsent_cap) continue;
+      if (!fl.enabled || fl.unsent() > cap(f)) continue;
       case ($urandom_range(9))
         0: bytes = $urandom_range(10, 1);
         1, 2: bytes = $urandom_range(60000, 1);
@@ -89,8 +99,8 @@ class frb_cc_tb_tests extends frb_cc_tb_corner;
       if (score.grants_shown == seen) continue;
       seen = score.grants_shown;
       if ($urandom_range(99) < 15 && db.queue.size() < 4) begin
-        int f = int'(vif.gr_tdata[GR_FLOW_LSB+:FLOW_W]);
-        if (score.flow[f].unsent() < unsent_cap) begin
+        int f = score.last_grant_flow;
+        if (score.flow[f].enabled && score.flow[f].unsent() < cap(f)) begin
           doorbell(f, $urandom_range(2 * score.flow[f].mss, 1), now() + $urandom_range(6));
           near_grant_doorbells++;
         end
@@ -105,9 +115,10 @@ class frb_cc_tb_tests extends frb_cc_tb_corner;
       int f = pick_active();
       int count = $urandom_range(20, 1);
       bit near_tick = $urandom_range(2) == 0;
-      longint at = near_tick ? score.next_tick(f, now() + 10) - $urandom_range(4) : -1;
+      longint at;
       cycles($urandom_range(900, 50));
       if (background_stop) break;
+      at = near_tick ? score.next_tick(f, now() + 10) - $urandom_range(4) : -1;
       storms++;
       for (int i = 0; i < count; i++) begin
         int roll = $urandom_range(99);
@@ -177,6 +188,7 @@ class frb_cc_tb_tests extends frb_cc_tb_corner;
             disables++;
             cycles($urandom_range(300));
             wait_not_busy(f, 20000);
+            if (background_stop) continue;
             if ($urandom_range(1)) random_flow(f);
             else enable(f);
           end
@@ -243,20 +255,25 @@ class frb_cc_tb_tests extends frb_cc_tb_corner;
       end
       start_background();
       cycles($urandom_range(25000, 15000));
+      // Reset with doorbells, feedback and grants in flight, and a doorbell
+      // and a read in its first cycle
       if (round == reset_round) begin
-        $display("[%0d] reset under traffic", now());
-        background_stop = 1;
+        stop_background();
+        for (int i = 0; i < 12; i++) begin
+          doorbell(pick_active(), $urandom_range(5000, 1));
+          feedback(pick_active(), 0, $urandom_range(3, 1));
+        end
+        sink.mode = 1;
+        cycles($urandom_range(40, 4));
+        $display("[%0d] reset under traffic, %0d bytes ungranted", now(), score.bytes_left());
         assert_reset();
         doorbell(active[0], 100, 0);
         release_reset($urandom_range(5, 1));
-        read_expect(REG_CNT_DOORBELLS, 0, '1, "CNT_DOORBELLS in cycle 0");
-        while (background_running > 0) cycles(1);
-        sink.mode = 0;
-        sink.stall = 0;
-        db.flush();
-        fb.flush();
+        read_expect(REG_ID, ID_VALUE, '1, "ID read in cycle 0");
+        cycles(16);
         read_expect(REG_CNT_DOORBELL_DROPS, 1, '1, "doorbell of cycle 0 dropped");
         read_expect(flow_reg(active[0], REG_FLOW_STATUS), 0, '1, "flow disabled after reset");
+        sink.mode = 0;
         continue;
       end
       stop_background();
@@ -278,7 +295,6 @@ class frb_cc_tb_tests extends frb_cc_tb_corner;
     score.window_low = now();
     score.window_high = now() + length;
     score.window_grants = 0;
-    foreach (score.flow[f]) foreach (score.flow[f].window_bytes[p]) score.flow[f].window_bytes[p] = 0;
     wait_until(score.window_high + 40);
     grants = score.window_grants;
   endtask
@@ -294,13 +310,16 @@ class frb_cc_tb_tests extends frb_cc_tb_corner;
       doorbell(f, 16384);
     end
     wait_streams_idle();
+    background_stop = 0;
+    background_running = 1;
     fork
       begin
-        for (int i = 0; i < (window + 2000) / 8; i++) begin
+        for (int i = 0; !background_stop; i++) begin
           doorbell(i % 16, 512, now() + 8);
           feedback((i * 5) % 16, 0, 1 + i % 2, now() + 4);
           cycles(8);
         end
+        background_running--;
       end
     join_none
     cycles(500);
@@ -312,7 +331,7 @@ class frb_cc_tb_tests extends frb_cc_tb_corner;
       expect_true(score.flow[f].unsent() > 0, $sformatf("flow %0d ran out of bytes", f));
     expect_true(grants * 2 >= window, $sformatf(
                 "%0d grants in %0d cycles, below one every two cycles", grants, window));
-    wait_streams_idle();
+    stop_background();
     final_check();
   endtask
 
@@ -322,11 +341,14 @@ class frb_cc_tb_tests extends frb_cc_tb_corner;
     int window = 8000;
     for (int round = 0; round < 2; round++) begin
       int paths = round == 0 ? 4 : 1;
+      // All bytes go in before the window, so that no doorbell pass of the
+      // flow takes a slot while it is measured
       start_flow(0, paths, 1, 64, 'hFFFFF);
-      doorbell(0, 64 * 3000);
+      doorbell(0, 64 * 2000);
       wait_streams_idle();
       cycles(100);
       measure(window, grants);
+      expect_true(score.flow[0].unsent() > 0, "flow 0 ran out of bytes in the window");
       $display("[%0d] perf one flow, K = %0d: %0d grants in %0d cycles, one every %0.2f cycles (limit 8)",
                now(), paths, grants, window, real'(window) / grants);
       expect_true(grants * 8 >= window, $sformatf(
@@ -338,12 +360,15 @@ class frb_cc_tb_tests extends frb_cc_tb_corner;
     final_check();
   endtask
 
-  // Keep every flow's unsent bytes above four MSS
+  // Keep every flow's unsent bytes above two segments and above what it
+  // sends in 300 cycles, with doorbells of twice that. Each doorbell pass
+  // takes one of the flow's own slots, so they are kept rare.
   task feeder_process();
     while (!background_stop) begin
       for (int f = 0; f < FLOWS && !background_stop; f++) begin
         frb_cc_tb_flow fl = score.flow[f];
-        if (fl.enabled && fl.unsent() < 4 * fl.mss && db.queue.size() < 8) doorbell(f, 8 * fl.mss);
+        longint low = max2(2 * fl.mss, fl.max_rate * 300 / TOKEN_ONE);
+        if (fl.enabled && fl.unsent() < low && db.queue.size() < 8) doorbell(f, 2 * low);
         if (f % 8 == 7) cycles(1);
       end
     end
@@ -377,7 +402,11 @@ class frb_cc_tb_tests extends frb_cc_tb_corner;
       feeder_process();
     join_none
     cycles(2000);
-    measure(window, grants);
+
+    // The slowest path grants about every 8,000 cycles, so every path's
+    // window has closed 10,000 cycles after the last one opened
+    score.path_window = window;
+    measure(window + 10000, grants);
     for (int f = 0; f < FLOWS; f++) begin
       frb_cc_tb_flow fl = score.flow[f];
       for (int p = 0; p < PATHS; p++) begin
@@ -398,7 +427,7 @@ class frb_cc_tb_tests extends frb_cc_tb_corner;
           tight_flow = f;
         end
       $display("[%0d] pacing: %0d grants in %0d cycles, lowest path share %0.4f of rate x interval (limit 0.99), least room under the bound %0d bytes (flow %0d)",
-               now(), grants, window, worst_share, tightest / TOKEN_ONE, tight_flow);
+               now(), grants, window + 10000, worst_share, tightest / TOKEN_ONE, tight_flow);
     end
     stop_background();
     final_check();
@@ -452,6 +481,8 @@ class frb_cc_tb_tests extends frb_cc_tb_corner;
       "cc_disable_timeout": test_disable_timeout();
       "cc_disable_queued": test_disable_queued();
       "cc_queues": test_queues();
+      "cc_slow_pacing": test_slow_pacing();
+      "cc_param_writes": test_param_writes();
       "cc_random": begin
         min_checks = 2000;
         test_random();

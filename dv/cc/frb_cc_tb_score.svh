@@ -34,8 +34,10 @@ class frb_cc_tb_flow;
   longint path_bytes[PATHS];
   longint path_floor[PATHS];
   bit path_started[PATHS];
+  longint restart_after[PATHS];
   longint worst_margin;
   longint window_bytes[PATHS];
+  longint window_start[PATHS];
   longint path_grants[PATHS];
 
   function new(int id);
@@ -70,7 +72,9 @@ class frb_cc_tb_flow;
       path_bytes[p] = 0;
       path_floor[p] = 0;
       path_started[p] = 0;
+      restart_after[p] = -1;
       window_bytes[p] = 0;
+      window_start[p] = -1;
       path_grants[p] = 0;
     end
   endfunction
@@ -110,9 +114,11 @@ class frb_cc_tb_score;
   longint last_time;
   longint grants_shown;
   longint grant_shown_at;
+  int last_grant_flow;
   longint window_low;
   longint window_high;
   longint window_grants;
+  longint path_window;
   int doorbells_in_window;
   longint doorbell_cycle[FLOWS];
   longint latency_worst;
@@ -120,8 +126,11 @@ class frb_cc_tb_score;
   bit latency_armed[FLOWS];
   longint latency_from[FLOWS];
 
+  int trace_flow = -1;
+
   function new();
     for (int f = 0; f < FLOWS; f++) flow[f] = new(f);
+    if (!$value$plusargs("trace_flow=%d", trace_flow)) trace_flow = -1;
     reset();
   endfunction
 
@@ -215,6 +224,7 @@ class frb_cc_tb_score;
       count_doorbell_drops++;
       return;
     end
+    if (f == trace_flow || trace_flow == FLOWS) $display("[%0d] score: doorbell of flow %0d, %0d bytes", t, f, bytes);
     fl.accepted += bytes;
     fl.door_cycle.push_back(t);
     fl.door_sum.push_back(fl.accepted);
@@ -235,6 +245,11 @@ class frb_cc_tb_score;
     end else begin
       count_kind[kind]++;
       if (rates != null) rates.observe(t, f, p, kind);
+
+      // A path that comes back from a time-out starts at zero tokens, which
+      // forgives a debt, so its pacing is judged afresh after the tick that
+      // takes it down
+      if (kind == 3) fl.restart_after[p] = next_tick(f, t + FB_LEAD);
     end
   endfunction
 
@@ -293,8 +308,10 @@ class frb_cc_tb_score;
     frb_cc_tb_flow fl = flow[f];
     string what = $sformatf("grant of flow %0d path %0d length %0d sequence %0d time %0d shown in %0d",
                             f, p, length, byte_sequence, t, shown);
+    if (f == trace_flow || trace_flow == FLOWS) $display("[%0d] score: %s", shown, what);
     grants_shown++;
     grant_shown_at = shown;
+    last_grant_flow = f;
 
     // Order and timing of every grant
     expect_true(t < shown, {what, ": TIME not before the cycle it shows"});
@@ -313,9 +330,12 @@ class frb_cc_tb_score;
       if (latency > latency_worst) latency_worst = latency;
       latency_samples++;
     end
-    if (t >= window_low && t < window_high) begin
-      window_grants++;
-      fl.window_bytes[p] += length;
+    if (t >= window_low && t < window_high) window_grants++;
+
+    // Each path's window opens at its first grant from window_low on
+    if (path_window > 0 && t >= window_low) begin
+      if (fl.window_start[p] < 0) fl.window_start[p] = t;
+      if (t < fl.window_start[p] + path_window) fl.window_bytes[p] += length;
     end
     fl.grants++;
     fl.path_grants[p]++;
@@ -354,6 +374,10 @@ class frb_cc_tb_score;
       longint start_term = fl.path_bytes[p] * TOKEN_ONE - rate * t;
       longint after;
       longint bound;
+      if (fl.restart_after[p] >= 0 && t > fl.restart_after[p]) begin
+        fl.path_started[p] = 0;
+        fl.restart_after[p] = -1;
+      end
       if (!fl.path_started[p] || start_term < fl.path_floor[p]) fl.path_floor[p] = start_term;
       fl.path_started[p] = 1;
       fl.path_bytes[p] += length;
