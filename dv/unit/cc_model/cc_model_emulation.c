@@ -731,7 +731,7 @@ int cc_model_emulation(uint32_t seed, uint32_t cycles) {
     uint32_t feedback_odds = (cycle / 100000) % 2 ? 40 : 400;
 
     /* Reset under traffic now and then, which restarts the time counter */
-    if (cycle % 250000 == 249999) {
+    if (cycle % 300000 == 299999) {
       frb_cc_model_reset();
       reset_engine();
       now = 0;
