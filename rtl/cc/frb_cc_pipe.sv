@@ -74,6 +74,7 @@ module frb_cc_pipe
   logic                              tick_running;
   logic                              take_s0;
   ctl_t                              ctl_s0;
+  logic     [FLOWS-1:0]              take_flows;
 
   // Tick context, held from the tick to its last path
   logic     [STAMP_W-1:0]            tick_stamp_q;
@@ -261,7 +262,8 @@ module frb_cc_pipe
       .own_slot                (own_slot),
       .tick_running            (tick_running),
       .take_s0                 (take_s0),
-      .ctl_s0                  (ctl_s0)
+      .ctl_s0                  (ctl_s0),
+      .take_flows              (take_flows)
   );
 
   assign pipe_regs_access_ready = access_take;
@@ -713,11 +715,12 @@ module frb_cc_pipe
     if (!rst_n) begin
       active_q <= '0;
     end else begin
-      if (ends_s6) begin
-        active_q[ctl_q[WRITE_STAGE].flow] <= 1'b0;
-      end
-      if (take_s0) begin
-        active_q[ctl_s0.flow] <= 1'b1;
+      for (int f = 0; f < FLOWS; f++) begin
+        if (take_flows[f]) begin
+          active_q[f] <= 1'b1;
+        end else if (ends_s6 && (ctl_q[WRITE_STAGE].flow == FLOW_W'(f))) begin
+          active_q[f] <= 1'b0;
+        end
       end
     end
   end

@@ -30,7 +30,8 @@ module frb_cc_pipe_issue
     output logic                 own_slot,
     output logic                 tick_running,
     output logic                 take_s0,
-    output ctl_t                 ctl_s0
+    output ctl_t                 ctl_s0,
+    output logic [  FLOWS-1:0]   take_flows
 );
 
   // A tick's refresh pass reads the row once its last path is written
@@ -168,6 +169,22 @@ module frb_cc_pipe_issue
       ctl_s0 = '{kind: PASS_ATTEMPT, flow: sched_pipe_attempt_flow, sub: '0, reserved: 1'b1};
     end else begin
       take_s0 = 1'b0;
+    end
+  end
+
+  // Decode each source's flow beside the choice, so that the choice only
+  // gates the decoded flows on their way to the interlock flops. The takes
+  // exclude one another, and a tick never meets an owned slot.
+  always_comb begin
+    take_flows = '0;
+    for (int f = 0; f < FLOWS; f++) begin
+      if ((tick_take && (tick_pipe_flow == FLOW_W'(f))) ||
+          (own_slot && (op_flow_q == FLOW_W'(f))) ||
+          (access_take && (access_flow == FLOW_W'(f))) ||
+          (doorbell_take && (doorbell_flow == FLOW_W'(f))) ||
+          (attempt_take && (sched_pipe_attempt_flow == FLOW_W'(f)))) begin
+        take_flows[f] = 1'b1;
+      end
     end
   end
 

@@ -13,6 +13,7 @@ module frb_cc_pipe_chk
     input logic                                tick_take,
     input logic                                own_slot,
     input logic         [FLOW_W-1:0]           take_flow,
+    input logic         [FLOWS-1:0]            take_flows,
     input logic         [STAGES:1]             valid_q,
     input logic         [STAGES:1][FLOW_W-1:0] stage_flow,
     input logic         [FLOWS-1:0]            active_q,
@@ -120,6 +121,10 @@ module frb_cc_pipe_chk
   a_interlock_lock :
   assert property (@(posedge clk) disable iff (!rst_n)
       take_s0 && !own_slot && !tick_take |-> !(tick_lock_valid && (tick_lock_flow == take_flow)));
+
+  a_take_flows :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      take_flows == (take_s0 ? (FLOWS'(1) << take_flow) : '0));
 
   a_active_after_take :
   assert property (@(posedge clk) disable iff (!rst_n) take_s0 |=> active_q[$past(take_flow)]);
@@ -247,6 +252,7 @@ bind frb_cc_pipe frb_cc_pipe_chk u_pipe_chk (
     .tick_take               (tick_take),
     .own_slot                (own_slot),
     .take_flow               (ctl_s0.flow),
+    .take_flows              (take_flows),
     .valid_q                 (valid_q),
     .stage_flow              ({ctl_q[6].flow, ctl_q[5].flow, ctl_q[4].flow, ctl_q[3].flow,
                                ctl_q[2].flow, ctl_q[1].flow}),
