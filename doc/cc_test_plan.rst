@@ -77,7 +77,10 @@ Checks of the testbench
        ``TIME`` t0 and t1, the bytes of the grants from t0 to t1 stay below
        Rc x (t1 - t0 + 1) x 2^-12 + ``BURST`` + MSS, with Rc = min(share(M,
        K), ``LINE_RATE``) from the registers as written. The check runs on
-       every grant of every test.
+       every grant of every test. A path that comes back from a time-out
+       starts again at zero tokens, which forgives its debt, so after an
+       accepted TIMEOUT the path is judged afresh from its first grant after
+       the tick that takes it down.
    * - Counters
      - ``CNT_DOORBELLS``, ``CNT_DOORBELL_DROPS``, ``CNT_GRANTS``,
        ``CNT_GRANTED_BYTES``, ``CNT_CNPS``, ``CNT_LOSSES``, ``CNT_TIMEOUTS``
@@ -177,8 +180,8 @@ What is tested where
        or ``BUSY``, or with M below K x ``RATE_MIN``
      - ``cc_registers``, ``cc_disable_queued``, ``cc_random_*``
    * - Global parameters refused while a flow is enabled, others taken at
-       any time
-     - ``cc_registers``, ``cc_random_*``
+       any time, without wait states
+     - ``cc_registers``, ``cc_param_writes``, ``cc_random_*``
    * - Every row of the rate table, in DCQCN and fixed-rate mode
      - ``cc_rate_table``, ``cc_last_path``, ``cc_random_*``
    * - Fast recovery, additive and hyper increase
@@ -201,7 +204,8 @@ What is tested where
    * - Parameter changes in mid-traffic
      - ``cc_random_*``
    * - Pacing bound
-     - Every test with a fixed-rate flow, ``cc_perf_pacing``
+     - Every test with a fixed-rate flow, ``cc_slow_pacing``,
+       ``cc_perf_pacing``
 
 Tests
 =====
@@ -276,6 +280,15 @@ Tests
      - Sixteen flows fill the grant FIFO behind a stalled sink, then
        doorbells back to back fill the doorbell queue under bursty and
        sparse backpressure
+   * - ``cc_slow_pacing``
+     - Four fixed-rate flows at 150 to 1,333 rate units a path with MSS
+       1,500 to 9,216 and ``BURST`` 2,164, so that each grant's debt takes
+       several tick periods to pay back, run for 40,000 cycles under the
+       pacing bound
+   * - ``cc_param_writes``
+     - Writes ``RATE_AI`` with its setup phase at every cycle from 24
+       cycles before to 8 cycles after a tick of an enabled flow, and
+       requires each write to complete without wait states
    * - ``cc_random_1`` to ``_4``
      - Three rounds each. A round draws the global parameters and 4 to 16
        flows with any K, MSS, mode and maximum, and runs doorbells of random
@@ -346,13 +359,21 @@ Performance
 
 ``cc_perf_many`` counts the grants whose ``TIME`` lies in a window of 8,000
 cycles and requires every flow to hold unsent bytes at its end.
-``cc_perf_one`` keeps the flow at least 32 segments ahead and counts the
-same way. ``cc_perf_pacing`` gives two flows MSS 2,048 and 0.12 grants a
-cycle and the others MSS 1,024 to 9,216 and 0.0005 to 0.004 grants a cycle,
-checks that their sum stays below 0.5, and keeps every flow at least four
-segments ahead. ``cc_latency`` takes 40 doorbells of up to one MSS on eight
-idle flows, none within 32 cycles of its flow's tick, 150 cycles apart. Each
-test prints its figures and fails on a miss.
+``cc_perf_one`` gives the flow 2,000 segments before the window, so that no
+doorbell pass of the flow takes one of its slots while it is measured, and
+counts the same way at ``PERIOD`` 12, so two of its ticks fall in the window.
+``cc_perf_pacing`` gives two flows MSS 2,048 and 0.12 grants a cycle and the
+others MSS 1,024 to 9,216 and 0.0005 to 0.004 grants a cycle, checks that
+their sum stays below 0.5, and keeps every flow's unsent bytes above two
+segments and above what it sends in 300 cycles, with doorbells of twice
+that. Each doorbell pass takes a slot of its flow, so the doorbells are kept
+rare. Each path's window of 100,000 cycles opens at its first grant after
+the measurement starts. A window that opens at an arbitrary cycle can find
+the path up to one MSS in debt, which on the slowest paths (about 13 grants
+in the window) is several percent of the total. ``cc_latency`` takes 40
+doorbells of up to one MSS on eight idle flows, none within 32 cycles of its
+flow's tick, 150 cycles apart. Each test prints its figures and fails on a
+miss.
 
 Cover points
 ============

@@ -121,6 +121,7 @@ class frb_cc_tb_corner extends frb_cc_tb_directed;
       due = first + 1500;
       doorbell(5, 4000, due + offset);
       next_grant(5, next);
+      wait_streams_idle();
       $display("[%0d] doorbell taken at %0d, grant at %0d of %0d bytes", now(), db.taken_cycle,
                next, score.flow[5].granted - 1500);
       if (score.flow[5].granted == 1600) short_grants++;
