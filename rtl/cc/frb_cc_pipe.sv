@@ -81,11 +81,13 @@ module frb_cc_pipe
   rotation_t                         tick_rotation_q;
   logic     [PATHS-1:0][1:0]         tick_kinds_q;
   logic     [SUM_W-1:0]              tick_sum_q;
-
-  // Flow configuration seen by the datapath
-  logic     [PATHS_W-1:0]            rate_paths_q;
-  logic                              rate_fixed_q;
-  logic     [RATE_W-1:0]             rate_max_q;
+  logic     [PATHS_W-1:0]            tick_paths_q;
+  logic                              tick_fixed_q;
+  logic     [RATE_W-1:0]             tick_max_q;
+  logic                              entry_enable;
+  logic     [PATHS_W-1:0]            entry_paths;
+  logic                              entry_fixed;
+  logic     [RATE_W-1:0]             entry_max;
 
   // Register access
   logic                              access_open;
@@ -254,7 +256,7 @@ module frb_cc_pipe
       .sched_pipe_attempt_valid(sched_pipe_attempt_valid),
       .sched_pipe_attempt_flow (sched_pipe_attempt_flow),
       .grant_pipe_credit       (grant_pipe_credit),
-      .tick_paths              (rate_paths_q),
+      .tick_paths              (tick_paths_q),
       .tick_take               (tick_take),
       .access_take             (access_take),
       .pipe_doorbell_ready     (pipe_doorbell_ready),
@@ -347,15 +349,14 @@ module frb_cc_pipe
     end
   end
 
-  // Record the flow configuration for the datapath, and the tick's sum
+  // Record the tick's flow configuration and sum from its head. An enable
+  // keeps its configuration with the access.
   always_ff @(posedge clk) begin
-    if (valid_q[1] && ((ctl_q[1].kind == PASS_TICK) || (ctl_q[1].kind == PASS_ENABLE))) begin
-      rate_paths_q <= head_rd.settings.paths;
-      rate_fixed_q <= head_rd.settings.fixed;
-      rate_max_q   <= head_rd.settings.max_rate;
-    end
     if (valid_q[1] && (ctl_q[1].kind == PASS_TICK) && (ctl_q[1].sub == '0)) begin
-      tick_sum_q <= sum_up_s1;
+      tick_paths_q <= head_rd.settings.paths;
+      tick_fixed_q <= head_rd.settings.fixed;
+      tick_max_q   <= head_rd.settings.max_rate;
+      tick_sum_q   <= sum_up_s1;
     end
   end
 
@@ -432,18 +433,23 @@ module frb_cc_pipe
   // Send a tick's or an enable's path to the rate datapath. The refilled
   // tokens come late in the cycle and only pass through the datapath's muxes.
   assign lane_state_s3 = path_rd[lane_s3_q];
+  assign entry_enable = ctl_q[ENTRY_STAGE].kind == PASS_ENABLE;
   assign pipe_rate_valid = valid_q[ENTRY_STAGE] && ((ctl_q[ENTRY_STAGE].kind == PASS_TICK) ||
-      ((ctl_q[ENTRY_STAGE].kind == PASS_ENABLE) && !access_error));
+      (entry_enable && !access_error));
+
+  assign entry_paths = entry_enable ? access_settings.paths : tick_paths_q;
+  assign entry_fixed = entry_enable ? access_settings.fixed : tick_fixed_q;
+  assign entry_max = entry_enable ? access_settings.max_rate : tick_max_q;
 
   always_comb begin
     pipe_rate_entry = '{
-        op: (ctl_q[ENTRY_STAGE].kind == PASS_ENABLE) ? RATE_OP_ENABLE : RATE_OP_TICK,
+        op: entry_enable ? RATE_OP_ENABLE : RATE_OP_TICK,
         first: ctl_q[ENTRY_STAGE].sub == '0,
         path: lane_s3_q,
-        in_use: (ctl_q[ENTRY_STAGE].kind == PASS_TICK) || (PATHS_W'(lane_s3_q) < rate_paths_q),
-        fixed: rate_fixed_q,
-        paths: rate_paths_q,
-        max_rate: rate_max_q,
+        in_use: !entry_enable || (PATHS_W'(lane_s3_q) < entry_paths),
+        fixed: entry_fixed,
+        paths: entry_paths,
+        max_rate: entry_max,
         kind: kind_e'(tick_kinds_q[lane_s3_q]),
         rate: '{
             up: lane_up_s3_q,

@@ -45,15 +45,19 @@ module frb_cc_pipe_issue
   localparam int QUIET = DB_QUEUE_DEPTH;
   localparam int QUIET_W = $clog2(QUIET + 1);
 
-  typedef enum logic [1:0] {
-    OP_IDLE,
-    OP_TICK,
-    OP_ENABLE
-  } op_e;
+  // An enable's four slots must end before a tick that its lock announces
+  localparam int LOCK_AGE_MAX = TICK_LEAD - PATHS;
+  localparam int LOCK_W = $clog2(TICK_LEAD + 2);
 
-  op_e                  op_state_q;
-  logic [COUNT_W-1:0]   op_count_q;
-  logic [ FLOW_W-1:0]   op_flow_q;
+  logic                 tick_running_q;
+  logic [COUNT_W-1:0]   tick_count_q;
+  logic [ FLOW_W-1:0]   tick_flow_q;
+  logic                 enable_running_q;
+  logic [ PATH_W-1:0]   enable_count_q;
+  logic [ FLOW_W-1:0]   enable_flow_q;
+  logic [ LOCK_W-1:0]   lock_age_q;
+  logic                 tick_own;
+  logic                 enable_room;
   logic [COUNT_W-1:0]   refresh_count;
   ctl_t                 own_ctl;
   logic                 doorbell_free;
@@ -76,39 +80,53 @@ module frb_cc_pipe_issue
   // Slots that a running tick or enable owns: a tick's paths one a cycle,
   // then its refresh pass, and an enable's four paths
   assign refresh_count = COUNT_W'(tick_paths) + COUNT_W'(REFRESH_GAP);
+  assign tick_own = tick_running_q && ((tick_count_q == COUNT_W'(1)) ||
+      ((tick_count_q == COUNT_W'(2)) && (tick_paths > PATHS_W'(2))) ||
+      ((tick_count_q == COUNT_W'(3)) && (tick_paths > PATHS_W'(3))) ||
+      (tick_count_q == refresh_count));
 
   always_comb begin
-    own_slot = 1'b0;
-    own_ctl  = '{kind: PASS_TICK, flow: op_flow_q, sub: op_count_q[PATH_W-1:0], reserved: 1'b0};
-    case (op_state_q)
-      OP_TICK: begin
-        if ((op_count_q == COUNT_W'(1)) ||
-            ((op_count_q == COUNT_W'(2)) && (tick_paths > PATHS_W'(2))) ||
-            ((op_count_q == COUNT_W'(3)) && (tick_paths > PATHS_W'(3)))) begin
-          own_slot = 1'b1;
-        end else if (op_count_q == refresh_count) begin
-          own_slot         = 1'b1;
-          own_ctl.kind     = PASS_REFRESH;
-          own_ctl.sub      = '0;
-          own_ctl.reserved = grant_pipe_credit && doorbell_settled;
-        end
-      end
-      OP_ENABLE: begin
-        own_slot     = 1'b1;
-        own_ctl.kind = PASS_ENABLE;
-      end
-      default: begin
-      end
-    endcase
+    own_slot = tick_own || enable_running_q;
+    own_ctl  = '{kind: PASS_TICK, flow: tick_flow_q, sub: tick_count_q[PATH_W-1:0], reserved: 1'b0};
+    if (enable_running_q) begin
+      own_ctl = '{kind: PASS_ENABLE, flow: enable_flow_q, sub: enable_count_q, reserved: 1'b0};
+    end else if (tick_count_q == refresh_count) begin
+      own_ctl = '{
+          kind: PASS_REFRESH,
+          flow: tick_flow_q,
+          sub: '0,
+          reserved: grant_pipe_credit && doorbell_settled
+      };
+    end
   end
 
-  assign tick_running = op_state_q == OP_TICK;
+  assign tick_running = tick_running_q;
 
-  // Register accesses wait for the clearing after reset. An enable also
-  // waits for ticks, so that its four slots and datapath entries meet none.
+  // Count the cycles since the tick lock rose
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lock_age_q <= '0;
+    end else if (!tick_lock_valid) begin
+      lock_age_q <= '0;
+    end else if (lock_age_q != LOCK_W'(TICK_LEAD + 1)) begin
+      lock_age_q <= lock_age_q + 1'b1;
+    end
+  end
+
+  // An enable's four slots must meet no slot of a running tick and no new
+  // tick. A running tick leaves room between its last path and its refresh
+  // pass, and a lock that rose at most LOCK_AGE_MAX cycles ago announces a
+  // tick after the enable's last slot.
+  assign enable_room = !enable_running_q &&
+      (!tick_running_q || ((tick_count_q >= COUNT_W'(2)) &&
+                           (tick_count_q >= COUNT_W'(tick_paths)) &&
+                           (tick_count_q + COUNT_W'(PATHS) <= refresh_count))) &&
+      (!tick_lock_valid || (lock_age_q <= LOCK_W'(LOCK_AGE_MAX)));
+
+  // Register accesses wait for the clearing after reset
   assign access_take = regs_pipe_access_valid && init_done && !tick_take && !own_slot &&
       !access_open && flow_free(access_flow, active, tick_lock_valid, tick_lock_flow) &&
-      (!access_enable || ((op_state_q == OP_IDLE) && !tick_lock_valid));
+      (!access_enable || enable_room);
 
   // Doorbells and grant attempts take turns
   assign slot_free = init_done && !tick_take && !own_slot && !access_take;
@@ -179,7 +197,7 @@ module frb_cc_pipe_issue
     take_flows = '0;
     for (int f = 0; f < FLOWS; f++) begin
       if ((tick_take && (tick_pipe_flow == FLOW_W'(f))) ||
-          (own_slot && (op_flow_q == FLOW_W'(f))) ||
+          (own_slot && (own_ctl.flow == FLOW_W'(f))) ||
           (access_take && (access_flow == FLOW_W'(f))) ||
           (doorbell_take && (doorbell_flow == FLOW_W'(f))) ||
           (attempt_take && (sched_pipe_attempt_flow == FLOW_W'(f)))) begin
@@ -188,33 +206,48 @@ module frb_cc_pipe_issue
     end
   end
 
-  // Step the operation sequencer
+  // Step the tick's slots from its head to its refresh pass
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      op_state_q <= OP_IDLE;
-      op_count_q <= '0;
-      op_flow_q  <= '0;
+      tick_running_q <= 1'b0;
+      tick_count_q   <= '0;
+      tick_flow_q    <= '0;
     end else if (tick_take) begin
-      op_state_q <= OP_TICK;
-      op_count_q <= COUNT_W'(1);
-      op_flow_q  <= tick_pipe_flow;
-    end else if (access_take && access_enable) begin
-      op_state_q <= OP_ENABLE;
-      op_count_q <= COUNT_W'(1);
-      op_flow_q  <= access_flow;
-    end else if (op_state_q != OP_IDLE) begin
-      op_count_q <= op_count_q + 1'b1;
-      if ((op_state_q == OP_ENABLE) && (op_count_q == COUNT_W'(PATHS - 1))) begin
-        op_state_q <= OP_IDLE;
+      tick_running_q <= 1'b1;
+      tick_count_q   <= COUNT_W'(1);
+      tick_flow_q    <= tick_pipe_flow;
+    end else if (tick_running_q) begin
+      tick_count_q <= tick_count_q + 1'b1;
+      if (tick_count_q == refresh_count) begin
+        tick_running_q <= 1'b0;
       end
-      if ((op_state_q == OP_TICK) && own_slot && (own_ctl.kind == PASS_REFRESH)) begin
-        op_state_q <= OP_IDLE;
+    end
+  end
+
+  // Step the enable's slots over its four paths
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      enable_running_q <= 1'b0;
+      enable_count_q   <= '0;
+      enable_flow_q    <= '0;
+    end else if (access_take && access_enable) begin
+      enable_running_q <= 1'b1;
+      enable_count_q   <= PATH_W'(1);
+      enable_flow_q    <= access_flow;
+    end else if (enable_running_q) begin
+      enable_count_q <= enable_count_q + 1'b1;
+      if (enable_count_q == PATH_W'(PATHS - 1)) begin
+        enable_running_q <= 1'b0;
       end
     end
   end
 
   if (QUIET > DB_WINDOW - 2) begin : g_quiet_check
     $error("frb_cc_pipe_issue needs a doorbell queue shorter than the doorbell window");
+  end
+
+  if (LOCK_AGE_MAX < 0) begin : g_lock_check
+    $error("frb_cc_pipe_issue needs a tick lock at least as long as an enable");
   end
 
 endmodule
