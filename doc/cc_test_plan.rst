@@ -115,10 +115,11 @@ Rates worked out in the testbench
 For flows without traffic the testbench also works out every rate itself,
 from the rate table, the increase step, the coupled limit with its rotating
 first path, and enable. It applies the feedback taken two or more cycles
-before each tick and keeps the rest for the next one. Where a test keeps a
+before each tick and keeps the rest for the next one, and it takes the
+global parameters written by accesses that completed before the tick. Where a test keeps a
 path granting far more than 2^``BYTE_SHIFT`` bytes in every period, it lets j
 rise with i. ``cc_rate_table``, ``cc_increase``, ``cc_feedback_timing``,
-``cc_coupled_limit`` and ``cc_disable_timeout`` compare Rc, Rt, alpha,
+``cc_coupled_limit``, ``cc_disable_timeout`` and ``cc_param_writes`` compare Rc, Rt, alpha,
 ``UP``, the hold count, i and j of every path with these values as well as
 with the model. Each rate read is made at least 160 cycles before the next
 tick of its flow, so that it is decided.
@@ -287,8 +288,10 @@ Tests
        pacing bound
    * - ``cc_param_writes``
      - Writes ``RATE_AI`` with its setup phase at every cycle from 24
-       cycles before to 8 cycles after a tick of an enabled flow, and
-       requires each write to complete without wait states
+       cycles before to 8 cycles after a tick of an enabled flow, requires
+       each write to complete without wait states, and checks after each
+       tick that the additive increase used the value of the last write
+       completed before it
    * - ``cc_random_1`` to ``_4``
      - Three rounds each. A round draws the global parameters and 4 to 16
        flows with any K, MSS, mode and maximum, and runs doorbells of random

@@ -246,19 +246,27 @@ class frb_cc_tb_corner extends frb_cc_tb_directed;
     final_check();
   endtask
 
-  // Global parameter writes at every offset around a tick of an enabled flow
+  // Global parameter writes at every offset around a tick of an enabled
+  // flow. Every quiet tick is an additive increase, so Rt shows whether the
+  // tick took the new RATE_AI.
   task test_param_writes();
     logic [31:0] data;
     bit slverr, done;
     longint setup;
     set_param(REG_PERIOD, 10);
+    set_param(REG_RECOVERY_STEPS, 1);
+    set_param(REG_RATE_INIT, 'h1000);
+    rates.tracked[1] = 1;
     start_flow(1, 2, 0, 1024, 'hFFFFF);
     for (int offset = -24; offset <= 8; offset++) begin
       longint tau = score.next_tick(1, now() + 60);
       wait_until(tau + offset);
-      apb.transfer(1, REG_RATE_AI, 32'h400 + offset, 4'hf, data, slverr, done, setup);
+      apb.transfer(1, REG_RATE_AI, 32'h400 + 32'(16 * (offset + 24)), 4'hf, data, slverr, done,
+                   setup);
       $display("[%0d] RATE_AI write set up at tick %0d plus %0d completed in cycle %0d", now(), tau,
                setup - tau, now() - 1);
+      wait_until(tau + 40);
+      check_rates(1, $sformatf("RATE_AI written at tick plus %0d", offset), 1);
     end
     final_check();
   endtask

@@ -81,6 +81,9 @@ module tb_cc;
       last_progress = 0;
     end else if (env != null) begin
       in_reset = 1'b0;
+
+      // A tick in this cycle sees the writes completed before it
+      env.rates.cycle_end(cycle_now);
       if (bus.db_tvalid === 1'b1 && bus.db_tready === 1'b1) begin
         frb_cc_model_doorbell(32'(cycle_now), 32'(bus.db_tdata[DB_FLOW_LSB+:FLOW_W]),
                               bus.db_tdata[DB_BYTES_LSB+:32]);
@@ -112,7 +115,6 @@ module tb_cc;
         last_progress = cycle_now;
       end
       frb_cc_model_cycle(32'(cycle_now));
-      env.rates.cycle_end(cycle_now);
       cycle_now++;
     end
   end
