@@ -436,18 +436,38 @@ static int dominates(const irq_note_t *a, const irq_note_t *b) {
 
 static void irq_event(int bit, int64_t lo, int64_t hi, int certain) {
   irq_bit_t *b = &M->irq[bit];
+  const irq_note_t *latest = NULL;
+  const irq_note_t *latest_certain = NULL;
+  irq_note_t first;
+  irq_note_t second;
   size_t kept = 0;
+
   b->notes = (irq_note_t *)grow(b->notes, &b->cap, b->size + 1, sizeof(irq_note_t));
   b->notes[b->size].lo = lo;
   b->notes[b->size].hi = hi;
   b->notes[b->size].certain = certain;
   b->size++;
 
-  /* Drop the notes that a settled one dominates */
+  /* Find the settled notes that end last, of any kind and certain */
   for (size_t i = 0; i < b->size; i++) {
-    int dominated = 0;
-    for (size_t k = 0; k < b->size && !dominated; k++) dominated = dominates(&b->notes[k], &b->notes[i]);
-    if (!dominated) b->notes[kept++] = b->notes[i];
+    const irq_note_t *n = &b->notes[i];
+    if (n->hi > M->cycle - HOLD_CYCLES) continue;
+    if (!latest || n->hi > latest->hi || (n->hi == latest->hi && n->lo > latest->lo)) latest = n;
+    if (n->certain && (!latest_certain || n->lo > latest_certain->lo ||
+                       (n->lo == latest_certain->lo && n->hi > latest_certain->hi)))
+      latest_certain = n;
+  }
+  if (!latest) return;
+  first = *latest;
+  second = latest_certain ? *latest_certain : first;
+
+  /* Drop the notes that either dominates */
+  for (size_t i = 0; i < b->size; i++) {
+    const irq_note_t *n = &b->notes[i];
+    int same_first = n->lo == first.lo && n->hi == first.hi && n->certain == first.certain;
+    int same_second = n->lo == second.lo && n->hi == second.hi && n->certain == second.certain;
+    if ((!same_first && dominates(&first, n)) || (!same_second && dominates(&second, n))) continue;
+    b->notes[kept++] = *n;
   }
   b->size = kept;
 }
