@@ -276,7 +276,9 @@ Tests
    * - ``cc_disable_queued``
      - A flow is disabled with grants queued behind a stalled sink. It must
        stay ``BUSY``, refuse enable and configuration, drop its doorbells
-       and feedback, let its grants leave and become idle
+       and feedback, and let its grants leave. ``FLOW_STATUS`` is then
+       polled, and no read set up more than 32 cycles after the flow's last
+       grant left may show ``BUSY``
    * - ``cc_queues``
      - Sixteen flows fill the grant FIFO behind a stalled sink, then
        doorbells back to back fill the doorbell queue under bursty and
@@ -500,8 +502,7 @@ Known issues
 ============
 
 * The testbench checks that grants decided up to four cycles before a
-  disable leave only through the model. It does not bound the time that
-  ``BUSY`` takes to fall after the last grant of a disabled flow.
+  disable leave only through the model.
 * Reserved bits are tested only on registers whose field width follows from
   the specification (the rates, ``BURST``, ``HOLD_TICKS`` and the flow
   registers). For ``PERIOD``, ``ALPHA_SHIFT``, ``RECOVERY_STEPS`` and

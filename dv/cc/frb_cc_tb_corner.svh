@@ -234,10 +234,29 @@ class frb_cc_tb_corner extends frb_cc_tb_directed;
     flow_status(9, status);
     expect_true(status[STATUS_BUSY_BIT], "flow 9 not BUSY while its grants wait");
 
-    // Let the grants go and the flow fall idle
+    // Let the grants go and poll until the flow falls idle. BUSY must
+    // fall within 32 cycles of its last grant leaving.
     sink.stall = 0;
     sink.mode = 1;
-    wait_not_busy(9, 2000);
+    begin
+      longint setups[$];
+      logic [31:0] values[$];
+      logic [31:0] data;
+      bit slverr, done;
+      longint setup;
+      do begin
+        apb.transfer(0, flow_reg(9, REG_FLOW_STATUS), '0, 4'h0, data, slverr, done, setup);
+        setups.push_back(setup);
+        values.push_back(data);
+      end while (data[STATUS_BUSY_BIT] && now() < disabled_at + 3000);
+      expect_true(!data[STATUS_BUSY_BIT], "flow 9 still BUSY 3,000 cycles after its disable");
+      foreach (setups[i])
+        expect_true(!values[i][STATUS_BUSY_BIT] || setups[i] <= score.flow[9].last_taken + 32,
+                    $sformatf("flow 9 BUSY in a read set up in cycle %0d, its last grant left in %0d",
+                              setups[i], score.flow[9].last_taken));
+      $display("[%0d] flow 9: last grant left in cycle %0d, first read without BUSY set up in %0d",
+               now(), score.flow[9].last_taken, setups[$]);
+    end
     $display("[%0d] flow 9 disabled at %0d, last grant TIME %0d, %0d of %0d bytes granted", now(),
              disabled_at, score.flow[9].last_grant_time, score.flow[9].granted,
              score.flow[9].accepted);

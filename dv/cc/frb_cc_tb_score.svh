@@ -28,6 +28,7 @@ class frb_cc_tb_flow;
   bit frozen;
   longint grants;
   longint last_grant_time;
+  longint last_taken;
   int window_choices;
 
   // Pacing: bytes granted on each path and the least prefix term seen
@@ -67,6 +68,7 @@ class frb_cc_tb_flow;
     frozen = 0;
     grants = 0;
     last_grant_time = -1;
+    last_taken = -1;
     worst_margin = -1;
     for (int p = 0; p < PATHS; p++) begin
       path_bytes[p] = 0;
@@ -390,7 +392,8 @@ class frb_cc_tb_score;
     end
   endfunction
 
-  function void grant_taken(logic [GR_W-1:0] data);
+  function void grant_taken(longint t, logic [GR_W-1:0] data);
+    flow[int'(data[GR_FLOW_LSB+:FLOW_W])].last_taken = t;
     count_grants++;
     count_granted_bytes += longint'(data[GR_LENGTH_LSB+:MSS_W]);
   endfunction

@@ -110,7 +110,7 @@ module tb_cc;
       if (bus.gr_tvalid === 1'b1 && bus.gr_tready === 1'b1) begin
         frb_cc_model_grant(32'(grant_shown), bus.gr_tdata[31:0], bus.gr_tdata[63:32],
                            bus.gr_tdata[95:64], bus.gr_tdata[127:96]);
-        env.score.grant_taken(bus.gr_tdata);
+        env.score.grant_taken(cycle_now, bus.gr_tdata);
         grant_pending = 1'b0;
         last_progress = cycle_now;
       end
