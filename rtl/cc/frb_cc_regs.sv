@@ -103,6 +103,19 @@ module frb_cc_regs
     logic                    read_only;
   } reg_decode_t;
 
+  // Parameters that a tick pass reads, held still while it runs
+  typedef struct packed {
+    logic [RATE_W-1:0]       rate_min;
+    logic [RATE_W-1:0]       line_rate;
+    logic [BURST_W-1:0]      burst;
+    logic [RATE_W-1:0]       rate_ai;
+    logic [RATE_W-1:0]       rate_hai;
+    logic [SHIFT_W-1:0]      alpha_shift;
+    logic [STEP_W-1:0]       recovery_steps;
+    logic [BYTE_SHIFT_W-1:0] byte_shift;
+    logic [HOLD_W-1:0]       hold_ticks;
+  } tick_params_t;
+
   // Setup phase result held for the access phase
   typedef struct packed {
     reg_sel_e                sel;
@@ -111,7 +124,6 @@ module frb_cc_regs
     logic [PATH_W-1:0]       path;
     logic                    refused;
     logic                    through_pipe;
-    logic                    param_write;
     access_e                 kind;
     state_e                  state;
     logic [BYTES-1:0]        strobe;
@@ -144,6 +156,8 @@ module frb_cc_regs
 
   // Registers
   params_t                                     params_q;
+  params_t                                     params_next;
+  tick_params_t                                tick_params_q;
   logic         [   FLOW_W-1:0]                select_flow_q;
   logic         [   PATH_W-1:0]                select_path_q;
   logic         [ COUNTERS-1:0][DATA_BITS-1:0] counter_q;
@@ -319,23 +333,19 @@ module frb_cc_regs
         path: '0,
         refused: 1'b0,
         through_pipe: 1'b0,
-        param_write: 1'b0,
         kind: ACCESS_READ_CONFIG,
         state: STATE_UNSENT,
         strobe: apb_pstrb,
         data: apb_pwrite ? merged : read_value
     };
     case (decode.sel)
-      SEL_NONE: held.refused = 1'b1;
+      SEL_NONE:  held.refused = 1'b1;
       SEL_IRQ_STATUS: begin
         if (apb_pwrite) begin
           held.data = apb_pwdata & byte_mask;
         end
       end
-      SEL_PARAM: begin
-        held.param_write = apb_pwrite;
-        held.refused = apb_pwrite && param_refused;
-      end
+      SEL_PARAM: held.refused = apb_pwrite && param_refused;
       SEL_STATE: begin
         held.flow = select_flow_q;
         held.path = select_path_q;
@@ -385,7 +395,6 @@ module frb_cc_regs
           path: '0,
           refused: 1'b1,
           through_pipe: 1'b0,
-          param_write: 1'b0,
           kind: ACCESS_READ_CONFIG,
           state: STATE_UNSENT,
           strobe: '0,
@@ -417,7 +426,7 @@ module frb_cc_regs
     end
   end
 
-  // Complete at once, on the pipeline's response, or once no tick reads the parameters
+  // Complete at once, or on the pipeline's response
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ready_q <= 1'b0;
@@ -429,8 +438,6 @@ module frb_cc_regs
   always_comb begin
     if (held_q.through_pipe) begin
       apb_pready = ready_q && pipe_regs_response_valid;
-    end else if (held_q.param_write) begin
-      apb_pready = ready_q && !pipe_regs_tick_active;
     end else begin
       apb_pready = ready_q;
     end
@@ -456,7 +463,28 @@ module frb_cc_regs
   assign regs_sched_disable_valid = write_ok && (held_q.sel == SEL_FLOW_CONTROL);
   assign regs_sched_disable_flow  = held_q.flow;
 
-  // Global parameters and state selection
+  // Global parameters
+  always_comb begin
+    params_next = params_q;
+    if (write_ok && (held_q.sel == SEL_PARAM)) begin
+      case (held_q.index)
+        PARAM_PERIOD: params_next.period = held_q.data[PERIOD_W-1:0];
+        PARAM_RATE_MIN: params_next.rate_min = held_q.data[RATE_W-1:0];
+        PARAM_LINE_RATE: params_next.line_rate = held_q.data[RATE_W-1:0];
+        PARAM_BURST: params_next.burst = held_q.data[BURST_W-1:0];
+        PARAM_RATE_AI: params_next.rate_ai = held_q.data[RATE_W-1:0];
+        PARAM_RATE_HAI: params_next.rate_hai = held_q.data[RATE_W-1:0];
+        PARAM_RATE_INIT: params_next.rate_init = held_q.data[RATE_W-1:0];
+        PARAM_ALPHA_SHIFT: params_next.alpha_shift = held_q.data[SHIFT_W-1:0];
+        PARAM_RECOVERY_STEPS: params_next.recovery_steps = held_q.data[STEP_W-1:0];
+        PARAM_BYTE_SHIFT: params_next.byte_shift = held_q.data[BYTE_SHIFT_W-1:0];
+        PARAM_HOLD_TICKS: params_next.hold_ticks = held_q.data[HOLD_W-1:0];
+        default: begin
+        end
+      endcase
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       params_q <= '{
@@ -472,27 +500,58 @@ module frb_cc_regs
           byte_shift: BYTE_SHIFT_RESET,
           hold_ticks: HOLD_RESET
       };
-    end else if (write_ok && (held_q.sel == SEL_PARAM)) begin
-      case (held_q.index)
-        PARAM_PERIOD: params_q.period <= held_q.data[PERIOD_W-1:0];
-        PARAM_RATE_MIN: params_q.rate_min <= held_q.data[RATE_W-1:0];
-        PARAM_LINE_RATE: params_q.line_rate <= held_q.data[RATE_W-1:0];
-        PARAM_BURST: params_q.burst <= held_q.data[BURST_W-1:0];
-        PARAM_RATE_AI: params_q.rate_ai <= held_q.data[RATE_W-1:0];
-        PARAM_RATE_HAI: params_q.rate_hai <= held_q.data[RATE_W-1:0];
-        PARAM_RATE_INIT: params_q.rate_init <= held_q.data[RATE_W-1:0];
-        PARAM_ALPHA_SHIFT: params_q.alpha_shift <= held_q.data[SHIFT_W-1:0];
-        PARAM_RECOVERY_STEPS: params_q.recovery_steps <= held_q.data[STEP_W-1:0];
-        PARAM_BYTE_SHIFT: params_q.byte_shift <= held_q.data[BYTE_SHIFT_W-1:0];
-        PARAM_HOLD_TICKS: params_q.hold_ticks <= held_q.data[HOLD_W-1:0];
-        default: begin
-        end
-      endcase
+    end else begin
+      params_q <= params_next;
     end
   end
 
-  assign regs_params = params_q;
+  // Writes complete without wait states, so a tick pass gets its own copy that a write reaches
+  // only once the pass no longer reads it. Period and RATE_INIT need none, because the period
+  // is fixed while any flow is enabled and RATE_INIT is read only by an enable, which waits for
+  // the APB.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tick_params_q <= '{
+          rate_min: RATE_MIN_RESET,
+          line_rate: LINE_RATE_RESET,
+          burst: BURST_RESET,
+          rate_ai: RATE_AI_RESET,
+          rate_hai: RATE_HAI_RESET,
+          alpha_shift: ALPHA_SHIFT_RESET,
+          recovery_steps: RECOVERY_RESET,
+          byte_shift: BYTE_SHIFT_RESET,
+          hold_ticks: HOLD_RESET
+      };
+    end else if (!pipe_regs_tick_active) begin
+      tick_params_q <= '{
+          rate_min: params_next.rate_min,
+          line_rate: params_next.line_rate,
+          burst: params_next.burst,
+          rate_ai: params_next.rate_ai,
+          rate_hai: params_next.rate_hai,
+          alpha_shift: params_next.alpha_shift,
+          recovery_steps: params_next.recovery_steps,
+          byte_shift: params_next.byte_shift,
+          hold_ticks: params_next.hold_ticks
+      };
+    end
+  end
 
+  assign regs_params = '{
+          period: params_q.period,
+          rate_min: tick_params_q.rate_min,
+          line_rate: tick_params_q.line_rate,
+          burst: tick_params_q.burst,
+          rate_ai: tick_params_q.rate_ai,
+          rate_hai: tick_params_q.rate_hai,
+          rate_init: params_q.rate_init,
+          alpha_shift: tick_params_q.alpha_shift,
+          recovery_steps: tick_params_q.recovery_steps,
+          byte_shift: tick_params_q.byte_shift,
+          hold_ticks: tick_params_q.hold_ticks
+      };
+
+  // State selection
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       select_flow_q <= '0;

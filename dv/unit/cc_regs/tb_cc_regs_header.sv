@@ -604,17 +604,15 @@ module tb_cc_regs_header;
     expect_equal("LINE_RATE field", regs_params.line_rate, 32'h80000);
     expect_equal("RATE_MIN field", regs_params.rate_min, 32'h00200);
 
-    // Hold the tick for seven cycles from the setup cycle, so the access phase waits six
-    $display("frb_cc_regs.h: a parameter write waits while a tick reads the parameters");
+    $display("frb_cc_regs.h: a parameter written during a tick reaches the engine after it");
     pipe_regs_tick_active = 1'b1;
-    fork
-      begin
-        repeat (7) @(negedge clk);
-        pipe_regs_tick_active = 1'b0;
-      end
-      apb_access(1'b1, frb_cc_h_value("REG_RATE_AI"), 32'h00400, 4'hF, data, error, waits);
-    join
-    expect_equal("wait states of RATE_AI during a tick", waits, 6);
+    apb_access(1'b1, frb_cc_h_value("REG_RATE_AI"), 32'h00400, 4'hF, data, error, waits);
+    expect_equal("wait states of RATE_AI during a tick", waits, 0);
+    apb_read(frb_cc_h_value("REG_RATE_AI"), data);
+    expect_equal("RATE_AI read during the tick", data, 32'h00400);
+    expect_equal("RATE_AI field during the tick", regs_params.rate_ai, 32'h00777);
+    pipe_regs_tick_active = 1'b0;
+    @(negedge clk);
     expect_equal("RATE_AI field after the tick", regs_params.rate_ai, 32'h00400);
 
     $display("frb_cc_regs.h: flow registers through the pipeline");

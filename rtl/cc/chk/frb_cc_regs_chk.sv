@@ -37,7 +37,8 @@ module frb_cc_regs_chk
     input logic                         grant_regs_taken,
     input logic    [   MSS_W-1:0]       grant_regs_length,
     input logic                         held_through_pipe,
-    input logic                         held_param_write,
+    input logic                         held_param,
+    input params_t                      params_q,
     input logic                         held_refused,
     input logic                         held_control,
     input logic    [COUNTERS-1:0][31:0] counter_q,
@@ -112,11 +113,7 @@ module frb_cc_regs_chk
   a_local_no_wait :
   assert property (@(posedge clk) disable iff (!rst_n) access && $past(
       rst_n
-  ) && !held_through_pipe && !held_param_write |-> apb_pready);
-
-  a_param_write_waits_for_tick :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    access && held_param_write |-> apb_pready == !pipe_regs_tick_active);
+  ) && !held_through_pipe |-> apb_pready);
 
   a_pipe_completes_on_response :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -148,11 +145,40 @@ module frb_cc_regs_chk
     regs_sched_disable_valid |-> complete && apb_pwrite && held_control && !apb_pslverr);
 
   // Parameters
-  a_params_change_outside_ticks :
+  // A tick pass sees no parameter change while it runs, and every write reaches the engine after it
+  a_params_still_during_tick :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      pipe_regs_tick_active
+  ) |-> $stable(
+      regs_params.rate_min
+  ) && $stable(
+      regs_params.line_rate
+  ) && $stable(
+      regs_params.burst
+  ) && $stable(
+      regs_params.rate_ai
+  ) && $stable(
+      regs_params.rate_hai
+  ) && $stable(
+      regs_params.alpha_shift
+  ) && $stable(
+      regs_params.recovery_steps
+  ) && $stable(
+      regs_params.byte_shift
+  ) && $stable(
+      regs_params.hold_ticks
+  ));
+
+  a_params_follow_writes :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      !pipe_regs_tick_active
+  ) |-> regs_params == params_q);
+
+  a_params_change_by_write :
   assert property (@(posedge clk) disable iff (!rst_n) !$stable(
-      regs_params
+      params_q
   ) |-> $past(
-      !pipe_regs_tick_active && complete && apb_pwrite && held_param_write && !held_refused
+      complete && apb_pwrite && held_param && !held_refused
   ));
 
   a_time_base_fixed_while_enabled :
@@ -182,17 +208,20 @@ module frb_cc_regs_chk
       (regs_params.byte_shift <= BYTE_SHIFT_W'(BYTE_SHIFT_MAX)) &&
       (regs_params.hold_ticks >= HOLD_W'(HOLD_MIN)));
 
+  // Only an event may set a status bit beside a refused write
   a_refused_changes_nothing :
   assert property (@(posedge clk) disable iff (!rst_n)
     complete && apb_pwrite && held_refused && !held_through_pipe |=> $stable(
-      regs_params
+      params_q
   ) && $stable(
       irq_enable_q
   ) && ((irq_status_q & ~$past(
       irq_status_q
-  )) == $past(
+  ) & ~$past(
       irq_set
-  )));
+  )) == '0) && ((~irq_status_q & $past(
+      irq_status_q
+  )) == '0));
 
   // Counters and interrupt
   for (genvar c = 0; c < COUNTERS; c++) begin : g_counter
@@ -211,9 +240,9 @@ module frb_cc_regs_chk
   ));
 
   // Cover points
-  c_param_write_held :
+  c_param_write_during_tick :
   cover property (@(posedge clk) disable iff (!rst_n)
-    access && held_param_write && pipe_regs_tick_active);
+    complete && apb_pwrite && held_param && !held_refused && pipe_regs_tick_active);
 
   c_two_drops_one_cycle :
   cover property (@(posedge clk) disable iff (!rst_n) doorbell_regs_drop && pipe_regs_overflow_drop);
@@ -257,7 +286,8 @@ bind frb_cc_regs frb_cc_regs_chk u_frb_cc_regs_chk (
     .grant_regs_taken        (grant_regs_taken),
     .grant_regs_length       (grant_regs_length),
     .held_through_pipe       (held_q.through_pipe),
-    .held_param_write        (held_q.param_write),
+    .held_param              (held_q.sel == SEL_PARAM),
+    .params_q                (params_q),
     .held_refused            (held_q.refused),
     .held_control            (held_q.sel == SEL_FLOW_CONTROL),
     .counter_q               (counter_q),
