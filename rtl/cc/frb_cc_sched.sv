@@ -27,17 +27,21 @@ module frb_cc_sched
     output logic          [ FLOWS-1:0] sched_busy
 );
 
-  logic [ FLOWS-1:0] enabled_q;
-  logic [ FLOWS-1:0] sendable_q;
-  logic [ FLOWS-1:0] due_q;
-  logic [WAIT_W-1:0] deadline_q      [FLOWS];
-  logic [WAIT_W-1:0] now;
-  logic [WAIT_W-1:0] update_deadline;
-  logic              update_due;
-  logic [ FLOWS-1:0] locked;
-  logic [ FLOWS-1:0] ready;
-  logic [ FLOWS-1:0] pick;
-  logic              attempt_fire;
+  logic [  FLOWS-1:0] enabled_q;
+  logic [  FLOWS-1:0] sendable_q;
+  logic [  FLOWS-1:0] due_q;
+  logic [ WAIT_W-1:0] deadline_q      [FLOWS];
+  logic [ WAIT_W-1:0] now;
+  logic [ WAIT_W-1:0] update_deadline;
+  logic               update_due;
+  logic [  FLOWS-1:0] locked;
+  logic [  FLOWS-1:0] ready;
+  logic [  FLOWS-1:0] pick;
+  logic [2*FLOWS-1:0] request;
+  logic [2*FLOWS-1:0] covered;
+  logic [2*FLOWS-1:0] first;
+  logic [ FLOW_W-1:0] start_q;
+  logic               attempt_fire;
 
   assign now = tick_time[WAIT_W-1:0];
 
@@ -57,7 +61,7 @@ module frb_cc_sched
   end
 
   // A wait of w cycles makes the flow due in cycle u + w. Store the cycle
-  // before it, so the compare can set a registered due bit one cycle ahead.
+  // covered it, so the compare can set a registered due bit one cycle ahead.
   assign update_due = (pipe_sched_update.wait_cycles <= WAIT_W'(1));
   assign update_deadline = now + pipe_sched_update.wait_cycles - 1'b1;
 
@@ -90,16 +94,21 @@ module frb_cc_sched
   assign ready = enabled_q & sendable_q & due_q & ~doorbell_sched_pending & ~pipe_sched_active &
       ~locked;
 
-  // Pick among them in turn, only while the grant FIFO has a credit
-  frb_rr_arb #(
-      .N(FLOWS)
-  ) u_arb (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .req    (ready),
-      .advance(attempt_fire),
-      .grant  (pick)
-  );
+  // Pick among them in turn, from the flow after the last one picked. The
+  // search is a log-depth prefix over both halves of the doubled request,
+  // because a borrow chain across 64 requesters does not fit the cycle.
+  always_comb begin
+    for (int f = 0; f < FLOWS; f++) begin
+      request[f] = ready[f] && (FLOW_W'(f) >= start_q);
+    end
+    request[2*FLOWS-1:FLOWS] = ready;
+    covered = request << 1;
+    for (int shift = 1; shift < 2 * FLOWS; shift *= 2) begin
+      covered |= covered << shift;
+    end
+    first = request & ~covered;
+    pick  = first[FLOWS-1:0] | first[2*FLOWS-1:FLOWS];
+  end
 
   always_comb begin
     sched_pipe_attempt_flow = '0;
@@ -107,6 +116,14 @@ module frb_cc_sched
       if (pick[f]) begin
         sched_pipe_attempt_flow |= FLOW_W'(f);
       end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      start_q <= '0;
+    end else if (attempt_fire) begin
+      start_q <= sched_pipe_attempt_flow + 1'b1;
     end
   end
 
