@@ -65,7 +65,12 @@ module frb_cc_tick
   end
 
   always_comb begin
-    rotation_next.period_mod3 = mod3_next[period-PERIOD_W'(PERIOD_MIN)];
+    rotation_next.period_mod3 = '0;
+    for (int i = 0; i < PERIODS; i++) begin
+      if (period == PERIOD_W'(i + PERIOD_MIN)) begin
+        rotation_next.period_mod3 = mod3_next[i];
+      end
+    end
     rotation_next.period_mod4 = 2'(time_next[SPAN_W-1:0] >> period);
   end
 
