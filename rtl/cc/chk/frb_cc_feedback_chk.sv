@@ -36,13 +36,13 @@ module frb_cc_feedback_chk
     kind_e                   kind;
   } record_t;
 
-  logic    [PATHS_W-1:0]      paths_ref    [FLOWS];
-  logic    [  PATHS-1:0][1:0] kinds_ref    [FLOWS];
+  logic    [PATHS_W-1:0]      paths_ref    [  FLOWS];
+  logic    [  PATHS-1:0][1:0] kinds_ref    [  FLOWS];
   logic                       fire;
   record_t                    taken;
   logic                       taken_accept;
   record_t                    taken_q;
-  record_t                    taken_2q;
+  record_t                    history_q    [FB_LEAD];
   logic                       fire_q;
   record_t                    deferred_q;
 
@@ -66,8 +66,10 @@ module frb_cc_feedback_chk
         paths_ref[f] <= 3'd1;
         kinds_ref[f] <= '0;
       end
-      taken_q    <= '0;
-      taken_2q   <= '0;
+      taken_q <= '0;
+      for (int i = 0; i < FB_LEAD; i++) begin
+        history_q[i] <= '0;
+      end
       fire_q     <= 1'b0;
       deferred_q <= '0;
     end else begin
@@ -89,8 +91,11 @@ module frb_cc_feedback_chk
           kinds_ref[taken_q.flow][taken_q.path] <= taken_q.kind;
         end
       end
-      taken_q          <= taken;
-      taken_2q         <= taken_q;
+      taken_q      <= taken;
+      history_q[0] <= taken;
+      for (int i = 1; i < FB_LEAD; i++) begin
+        history_q[i] <= history_q[i-1];
+      end
       fire_q           <= fire;
       deferred_q       <= taken_q;
       deferred_q.valid <= tick_pipe_valid && taken_q.valid && (taken_q.flow == tick_pipe_flow);
@@ -131,8 +136,9 @@ module frb_cc_feedback_chk
   // Cover points
   c_feedback_applied_last :
   cover property (@(posedge clk) disable iff (!rst_n)
-    tick_pipe_valid && taken_2q.valid && (taken_2q.flow == tick_pipe_flow) &&
-      (feedback_pipe_kinds[taken_2q.path] == taken_2q.kind));
+    tick_pipe_valid && history_q[FB_LEAD-1].valid &&
+      (history_q[FB_LEAD-1].flow == tick_pipe_flow) &&
+      (feedback_pipe_kinds[history_q[FB_LEAD-1].path] == history_q[FB_LEAD-1].kind));
 
   c_feedback_deferred :
   cover property (@(posedge clk) disable iff (!rst_n)
