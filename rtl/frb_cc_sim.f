@@ -13,6 +13,8 @@ rtl/cc/chk/frb_cc_feedback_chk.sv
 rtl/cc/chk/frb_cc_tick_chk.sv
 rtl/cc/chk/frb_cc_sched_chk.sv
 rtl/cc/chk/frb_cc_rate_chk.sv
+rtl/cc/chk/frb_cc_refill_chk.sv
+rtl/cc/chk/frb_cc_wait_chk.sv
 rtl/cc/chk/frb_cc_pipe_chk.sv
 rtl/cc/chk/frb_cc_grant_chk.sv
 rtl/cc/chk/frb_cc_regs_chk.sv
