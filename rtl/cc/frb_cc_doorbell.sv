@@ -33,7 +33,8 @@ module frb_cc_doorbell
   logic                           taken_q;
   logic                           drop_q;
 
-  // Take a doorbell whenever a slot is free; ready also follows reset so it is high in cycle 0
+  // Take a doorbell whenever a slot is free. Ready follows reset directly, so
+  // it is high in cycle 0.
   assign db_tready = rst_n && !(&held_q);
   assign in_fire = db_tvalid && db_tready;
 
@@ -70,7 +71,7 @@ module frb_cc_doorbell
     end
   end
 
-  // Store doorbells; payload needs no reset
+  // Store doorbells, whose payload needs no reset
   always_ff @(posedge clk) begin
     if (push) begin
       slots_q[write_slot_q] <= in_entry;

@@ -89,8 +89,9 @@ module frb_cc_feedback
   // Read the ticking flow's kinds in its tick cycle
   assign feedback_pipe_kinds = kinds_q[tick_pipe_flow];
 
-  // Clear on a tick or an enable, then record the registered feedback at its
-  // worst kind; a record of the same flow at that edge lands after the clear
+  // Clear a flow's kinds at its tick or enable, and keep the worst kind of
+  // each path. A feedback recorded at the same edge lands after the clear, so
+  // the next tick sees it.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int f = 0; f < FLOWS; f++) begin

@@ -32,7 +32,7 @@ module frb_cc_grant
   logic   [ INDEX_W-1:0] write_index;
   logic   [  FLOW_W-1:0] flows_q      [GRANT_FIFO_DEPTH];
 
-  // Decided grants wait here; a pass reserves its place before it decides
+  // A pass reserves its place before it decides, so a push always finds room
   frb_fifo #(
       .T    (grant_t),
       .DEPTH(GRANT_FIFO_DEPTH)

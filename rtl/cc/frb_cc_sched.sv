@@ -61,7 +61,7 @@ module frb_cc_sched
   end
 
   // A wait of w cycles makes the flow due in cycle u + w. Store the cycle
-  // covered it, so the compare can set a registered due bit one cycle ahead.
+  // before it, so the compare can set a registered due bit one cycle ahead.
   assign update_due = (pipe_sched_update.wait_cycles <= WAIT_W'(1));
   assign update_deadline = now + pipe_sched_update.wait_cycles - 1'b1;
 
