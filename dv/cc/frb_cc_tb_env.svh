@@ -243,6 +243,11 @@ class frb_cc_tb_env;
       if (now() - start > limit) begin
         expect_true(0, $sformatf("%0d bytes of enabled flows still ungranted after %0d cycles",
                                  score.bytes_left(), limit));
+        foreach (score.flow[f])
+          if (score.flow[f].enabled && score.flow[f].unsent() != 0)
+            $display("[%0d] flow %0d: K = %0d, %s, MSS %0d, %0d bytes ungranted, last grant TIME %0d",
+                     now(), f, score.flow[f].paths, score.flow[f].fixed ? "fixed rate" : "DCQCN",
+                     score.flow[f].mss, score.flow[f].unsent(), score.flow[f].last_grant_time);
         return;
       end
     end

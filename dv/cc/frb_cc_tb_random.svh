@@ -86,7 +86,7 @@ class frb_cc_tb_tests extends frb_cc_tb_corner;
         1, 2: bytes = $urandom_range(60000, 1);
         default: bytes = $urandom_range(3 * fl.mss, 1);
       endcase
-      doorbell(f, bytes);
+      doorbell(f, min2(bytes, cap(f) - fl.unsent() + fl.mss));
     end
     background_running--;
   endtask
