@@ -298,7 +298,7 @@ module frb_cc_regs
   assign merged = (read_value & ~byte_mask) | (apb_pwdata & byte_mask);
   assign new_enable = merged[CONTROL_ENABLE_BIT];
 
-  // Check a parameter's field; the four that every enabled flow relies on stay fixed while any is
+  // Check a parameter's field, and refuse the four that enabled flows rely on while any is enabled
   always_comb begin
     case (decode.index)
       PARAM_PERIOD:
@@ -586,7 +586,7 @@ module frb_cc_regs
     end
   end
 
-  // Count; two doorbell drops can meet in one cycle, and granted bytes add the length
+  // Count the events, two doorbell drops in one cycle and the length of a grant included
   always_comb begin
     for (int c = 0; c < COUNTERS; c++) begin
       counter_step[c] = DATA_BITS'(counter_event_q[c]);
@@ -607,7 +607,7 @@ module frb_cc_regs
     end
   end
 
-  // Interrupt status and enable; an event wins over a clearing write
+  // Interrupt status and enable, where an event wins over a clearing write
   assign irq_set[IRQ_DOORBELL_DROP] = doorbell_regs_drop || pipe_regs_overflow_drop;
   assign irq_set[IRQ_FEEDBACK_DROP] = feedback_regs_drop;
   assign irq_set[IRQ_PATH_DOWN] = rate_regs_path_down;

@@ -211,7 +211,7 @@ module frb_cc_chk
     end
   end
 
-  // Keep the buckets: ticks and enables from the datapath, grants as decided
+  // Keep the buckets from ticks, enables and grants
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int f = 0; f < FLOWS; f++) begin
@@ -352,7 +352,7 @@ module frb_cc_chk
       tick_time - gr_time
   ) > 0);
 
-  // Pacing: every grant is allowed by its path's tokens, refilled at the path's rate
+  // Every grant is allowed by its path's tokens, refilled at the path's rate
   a_pacing_tokens_allow :
   assert property (@(posedge clk) disable iff (!rst_n) pipe_grant_valid |-> grant_path_eligible);
 
