@@ -50,9 +50,13 @@ class frb_cc_tb_env;
     while (now() < cycle) @(negedge vif.clk);
   endtask
 
-  // Reset at a random point of a cycle; queued stimulus is lost
+  // Reset at a random point of a cycle; queued stimulus is lost. The point
+  // never falls on the rising edge, where the order against the flops and
+  // the checkers' sampling would be a race of the simulator.
   task assert_reset();
-    #($urandom_range(CLK_PERIOD - 1, 1));
+    int delay = $urandom_range(CLK_PERIOD - 2, 1);
+    if (delay >= CLK_PERIOD / 2) delay++;
+    #(delay);
     vif.rst_n = 1'b0;
     db.flush();
     fb.flush();
