@@ -15,6 +15,7 @@ rtl/cc/chk/frb_cc_sched_chk.sv
 rtl/cc/chk/frb_cc_rate_chk.sv
 rtl/cc/chk/frb_cc_refill_chk.sv
 rtl/cc/chk/frb_cc_wait_chk.sv
+rtl/cc/chk/frb_cc_pipe_issue_chk.sv
 rtl/cc/chk/frb_cc_pipe_chk.sv
 rtl/cc/chk/frb_cc_grant_chk.sv
 rtl/cc/chk/frb_cc_regs_chk.sv

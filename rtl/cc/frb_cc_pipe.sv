@@ -206,7 +206,7 @@ module frb_cc_pipe
   logic     [PATH_ROW_W-1:0]         path_rdata;
   logic     [SEQ_ROW_W-1:0]          seq_rdata;
 
-  // Path of a tick's sub-pass: the rotation's start, then one step each
+  // Start a tick's paths at the rotation and step once a sub-pass
   function automatic logic [PATH_W-1:0] tick_lane(input logic [PATHS_W-1:0] paths,
                                                   input rotation_t rotation,
                                                   input logic [PATH_W-1:0] sub);
@@ -236,7 +236,7 @@ module frb_cc_pipe
 
   assign init_done = init_row_q[FLOW_W];
 
-  // S0: take one event
+  // Take one event in S0
   frb_cc_pipe_issue u_issue (
       .clk                     (clk),
       .rst_n                   (rst_n),
@@ -322,7 +322,7 @@ module frb_cc_pipe
         (ctl_q[s].kind == PASS_DOORBELL) || (ctl_q[s].kind == PASS_REFRESH));
   end
 
-  // S1: head and sequence rows, and the pass's stamp
+  // Read the head and sequence rows and stamp the pass in S1
   assign head_rd = head_t'(head_rdata);
   assign seq_rd = seq_row_t'(seq_rdata);
   assign now_s1 = (ctl_q[1].kind == PASS_TICK) ? tick_stamp_q : tick_time[STAMP_W-1:0];
@@ -387,7 +387,7 @@ module frb_cc_pipe
     end
   end
 
-  // S2: grant length
+  // Work out the grant's length in S2
   assign length_s2 = ((unsent_s2_q[UNSENT_W-1:MSS_W] == '0) &&
       (unsent_s2_q[MSS_W-1:0] < mss_s2_q)) ? unsent_s2_q[MSS_W-1:0] : mss_s2_q;
 
@@ -403,7 +403,7 @@ module frb_cc_pipe
     end
   end
 
-  // S1 to S3: refill and decide
+  // Refill and decide from S1 to S3
   frb_cc_refill u_refill (
       .clk            (clk),
       .enable_s1      (valid_q[1]),
@@ -425,7 +425,7 @@ module frb_cc_pipe
       .tokens_new_s3  (tokens_new_s3)
   );
 
-  // S3: decide the grant, checking the enable two cycles after the stamp
+  // Decide the grant in S3, checking the enable two cycles after the stamp
   assign path_rd = path_row_t'(path_rdata);
   assign grant_s3 = decides_stage[DECIDE_STAGE] && ctl_q[DECIDE_STAGE].reserved &&
       sched_enabled[ctl_q[DECIDE_STAGE].flow] && (length_s3_q != '0) && any_eligible_s3;
@@ -493,7 +493,7 @@ module frb_cc_pipe
     end
   end
 
-  // S4: push the grant and write the sequence row
+  // Push the grant and write the sequence row in S4
   assign pipe_grant_valid = valid_q[PUSH_STAGE] && grant_s4_q;
   assign pipe_grant_release = valid_q[PUSH_STAGE] && ctl_q[PUSH_STAGE].reserved && !grant_s4_q;
   assign pipe_grant_entry = '{
@@ -558,7 +558,7 @@ module frb_cc_pipe
     end
   end
 
-  // S4 to S6: eligibility wait from the new tokens
+  // Time the eligibility wait from the new tokens in S4 to S6
   frb_cc_wait #(
       .OFFSET(WAIT_OFFSET)
   ) u_wait (
@@ -573,7 +573,7 @@ module frb_cc_pipe
       .wait_s6     (wait_s6)
   );
 
-  // S6: write back, update the scheduler and answer the registers
+  // Write back, update the scheduler and answer the registers in S6
   assign write_time_s6 = tick_time[STAMP_W-1:0] - WRITE_AGE;
   assign rate_write_s6 = valid_q[WRITE_STAGE] && rate_pipe_valid &&
       ((ctl_q[WRITE_STAGE].kind == PASS_TICK) ||

@@ -77,8 +77,8 @@ module frb_cc_pipe_issue
   // Take the tick of an enabled flow in its own cycle
   assign tick_take = tick_pipe_valid && sched_enabled[tick_pipe_flow];
 
-  // Slots that a running tick or enable owns: a tick's paths one a cycle,
-  // then its refresh pass, and an enable's four paths
+  // Mark the slots that a running tick or enable owns, which are a tick's
+  // paths one a cycle, its refresh pass and an enable's four paths
   assign refresh_count = COUNT_W'(tick_paths) + COUNT_W'(REFRESH_GAP);
   assign tick_own = tick_running_q && ((tick_count_q == COUNT_W'(1)) ||
       ((tick_count_q == COUNT_W'(2)) && (tick_paths > PATHS_W'(2))) ||
@@ -102,13 +102,14 @@ module frb_cc_pipe_issue
 
   assign tick_running = tick_running_q;
 
-  // Count the cycles since the tick lock rose
+  // Count the cycles since the tick lock rose. The lock lasts TICK_LEAD + 1
+  // cycles, so the count needs no ceiling.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lock_age_q <= '0;
     end else if (!tick_lock_valid) begin
       lock_age_q <= '0;
-    end else if (lock_age_q != LOCK_W'(TICK_LEAD + 1)) begin
+    end else begin
       lock_age_q <= lock_age_q + 1'b1;
     end
   end

@@ -4,9 +4,9 @@ package frb_cc_pipe_pkg;
 
   import frb_cc_pkg::*;
 
-  // Stages: S0 takes the event and reads the head and sequence rows, S1
-  // stamps the pass, S3 decides and feeds the rate datapath, S6 writes back
-  // and updates the scheduler
+  // S0 takes the event and reads the head and sequence rows, S1 stamps the
+  // pass, S3 decides and feeds the rate datapath, and S6 writes back and
+  // updates the scheduler
   localparam int STAGES = 6;
   localparam int STAMP_STAGE = 1;
   localparam int PATH_READ_STAGE = 2;
@@ -32,7 +32,7 @@ package frb_cc_pipe_pkg;
     logic              reserved;
   } ctl_t;
 
-  // Head row: what a grant needs to refill and decide
+  // Head row, all that a grant needs to refill and decide
   typedef struct packed {
     logic               up;
     logic [RATE_W-1:0]  rate_current;
@@ -45,7 +45,7 @@ package frb_cc_pipe_pkg;
     head_path_t [PATHS-1:0] path;
   } head_t;
 
-  // Path row: the rest of each path, read after the refill
+  // Path row, the rest of each path, read after the refill
   typedef struct packed {
     logic [HOLD_W-1:0]      hold;
     logic [RATE_W-1:0]      rate_target;
@@ -59,7 +59,7 @@ package frb_cc_pipe_pkg;
 
   typedef path_state_t [PATHS-1:0] path_row_t;
 
-  // Sequence row: the byte stream
+  // Sequence row of the byte stream
   typedef struct packed {
     logic [UNSENT_W-1:0] unsent;
     logic [SEQ_W-1:0]    byte_sequence;
