@@ -623,6 +623,9 @@ module tb_cc_rate;
     single("additive, i above F and j at F", 1'b0, KIND_NONE, make_rate(1'b1, 0, 1000, 3000, 100,
            5, 5), 0, (1 << 17) - 1, want);
     expect_value("i above F alone, Rt", want.rate.rate_target, 4024);
+    single("additive, i at F and j above F", 1'b0, KIND_NONE, make_rate(1'b1, 0, 1000, 3000, 100,
+           4, 5), 0, 1 << 17, want);
+    expect_value("j above F alone, Rt", want.rate.rate_target, 4024);
     single("hyper, i and j above F", 1'b0, KIND_NONE, make_rate(1'b1, 0, 1000, 3000, 100, 5, 5), 0,
            (1 << 17) + 3, want);
     expect_value("hyper Rt", want.rate.rate_target, 3000 + 8192);
