@@ -577,6 +577,8 @@ module tb_cc_sched;
     #1;
     rst_n = 1'b1;
     cycle = -1;
+    last_progress = 0;
+    answer_active = '0;
     next_tick = 1 << 30;
     tick_flow = 0;
   endtask
@@ -896,6 +898,14 @@ module tb_cc_sched;
         time_start = 64'h1_0000_0000 - 64'(cycles / 2);
         long_wait_percent = 30;
         test_random(cycles);
+        check_cover(5);
+      end
+      "reset": begin
+        // Reset in the middle of the traffic, with flows enabled and passes running
+        test_random(cycles / 2);
+        $display("tb_cc_sched: reset with %0d passes running", passes.size());
+        reset_unit();
+        test_random(cycles / 2);
         check_cover(5);
       end
       default: fail($sformatf("unknown test %s", test_name));
