@@ -384,8 +384,7 @@ Cover points
 ============
 
 Each point below is a ``cover property`` with exactly this name in a bound
-checker of ``rtl/cc/chk``. The last column names the tests expected to hit
-it.
+checker of ``rtl/cc/chk``.
 
 .. list-table::
    :header-rows: 1
@@ -396,107 +395,131 @@ it.
      - Tests
    * - ``c_tick_timeout``
      - A tick takes an up path with a TIMEOUT recorded down
-     - ``cc_rate_table``, ``cc_last_path``, ``cc_errors``,
+     - ``cc_errors``, ``cc_last_path``, ``cc_rate_table``,
        ``cc_random_*``
    * - ``c_tick_hold``
      - A tick counts down the hold of a path that is down and stays down
-     - ``cc_rate_table``, ``cc_last_path``, ``cc_coupled_limit``
+     - ``cc_coupled_limit``, ``cc_last_path``, ``cc_rate_table``,
+       ``cc_random_*``
    * - ``c_tick_come_back``
      - A tick brings a path back up at the end of its hold-down
-     - ``cc_rate_table``, ``cc_last_path``, ``cc_coupled_limit``,
+     - ``cc_coupled_limit``, ``cc_last_path``, ``cc_rate_table``,
        ``cc_random_*``
    * - ``c_tick_loss``
      - A tick makes a cut after a LOSS in DCQCN mode
-     - ``cc_rate_table``, ``cc_feedback_timing``, ``cc_random_*``
+     - ``cc_feedback_timing``, ``cc_rate_table``, ``cc_reset_traffic``,
+       ``cc_random_*``
    * - ``c_tick_cnp``
      - A tick makes a cut after a CNP in DCQCN mode
-     - ``cc_rate_table``, ``cc_feedback_timing``, ``cc_increase``,
+     - ``cc_feedback_timing``, ``cc_increase``, ``cc_rate_table``,
        ``cc_random_*``
    * - ``c_tick_quiet``
      - A tick takes the quiet step in DCQCN mode
-     - ``cc_rate_table``, ``cc_increase``, ``cc_coupled_limit``
+     - ``cc_coupled_limit``, ``cc_increase``, ``cc_rate_table``,
+       ``cc_random_*``
    * - ``c_tick_fixed``
      - A tick leaves a path of a fixed-rate flow unchanged
-     - ``cc_rate_table``, ``cc_last_path``, ``cc_perf_pacing``
+     - ``cc_last_path``, ``cc_perf_pacing``, ``cc_rate_table``,
+       ``cc_random_*``
    * - ``c_increase_fast``
      - An increase step in fast recovery
-     - ``cc_increase``, ``cc_rate_table``
+     - ``cc_increase``, ``cc_rate_table``, ``cc_disable_timeout``,
+       ``cc_random_*``
    * - ``c_increase_additive``
      - An additive increase step
-     - ``cc_increase``, ``cc_coupled_limit``
+     - ``cc_coupled_limit``, ``cc_increase``, ``cc_feedback_timing``,
+       ``cc_random_*``
    * - ``c_increase_hyper``
      - A hyper increase step
-     - ``cc_increase``
+     - ``cc_increase``, ``cc_random_*``
    * - ``c_limit_binding``
      - The coupled limit lowers an increase
-     - ``cc_coupled_limit``, ``cc_random_*``
+     - ``cc_coupled_limit``, ``cc_last_path``, ``cc_paths_mss``,
+       ``cc_random_*``
    * - ``c_limit_negative_headroom``
      - The sum of the up paths' Rc lies above the maximum at a step
-     - ``cc_coupled_limit``
+     - ``cc_coupled_limit``, ``cc_random_1``, ``cc_random_2``,
+       ``cc_random_4``
    * - ``c_grant_paths_1``
      - A grant of a flow with K = 1
-     - ``cc_paths_mss``, ``cc_perf_one``
+     - ``cc_paths_mss``, ``cc_perf_one``, ``cc_disable_queued``,
+       ``cc_random_*``
    * - ``c_grant_paths_4``
      - A grant of a flow with K = 4
-     - ``cc_paths_mss``, ``cc_perf_pacing``
+     - ``cc_paths_mss``, ``cc_perf_pacing``, ``cc_disable_queued``,
+       ``cc_random_*``
    * - ``c_grant_mss_64``
      - A grant of a flow with MSS 64
-     - ``cc_paths_mss``, ``cc_perf_many``
+     - ``cc_paths_mss``, ``cc_perf_many``, ``cc_errors``,
+       ``cc_random_*``
    * - ``c_grant_mss_9216``
      - A grant of a flow with MSS 9,216
-     - ``cc_paths_mss``, ``cc_perf_pacing``
+     - ``cc_paths_mss``, ``cc_perf_pacing``, ``cc_slow_pacing``,
+       ``cc_random_*``
    * - ``c_tokens_at_cap``
      - A refill clipped by the burst size
-     - ``cc_latency``, ``cc_paths_mss``, ``cc_perf_pacing``
+     - ``cc_latency``, ``cc_paths_mss``, ``cc_perf_pacing``,
+       ``cc_random_*``
    * - ``c_tokens_negative``
      - A grant leaves its path's tokens below zero
-     - ``cc_doorbell_window``, ``cc_perf_pacing``, ``cc_smoke``
+     - ``cc_doorbell_window``, ``cc_perf_pacing``, ``cc_smoke``,
+       ``cc_random_*``
    * - ``c_no_path_up``
      - A flow is left with no path up
-     - ``cc_last_path``
+     - ``cc_last_path``, ``cc_feedback_timing``, ``cc_reset_traffic``,
+       ``cc_random_*``
    * - ``c_doorbell_grant``
      - A doorbell's own pass decides a grant
-     - ``cc_latency``, ``cc_smoke``
+     - ``cc_latency``, ``cc_smoke``, ``cc_coupled_limit``,
+       ``cc_random_*``
    * - ``c_overflow_drop``
      - A doorbell is dropped because it would overflow the unsent bytes
      - ``cc_errors``
    * - ``c_feedback_applied_last``
      - Feedback taken at τ - 2 is applied by the tick at τ
-     - ``cc_feedback_timing``
+     - ``cc_feedback_timing``, ``cc_random_*``
    * - ``c_feedback_deferred``
      - Feedback taken at τ - 1 is applied by the next tick
-     - ``cc_feedback_timing``
+     - ``cc_feedback_timing``, ``cc_perf_many``, ``cc_random_*``
    * - ``c_enable_clears_timeout``
      - An enable clears a TIMEOUT recorded before it
-     - ``cc_disable_timeout``
+     - ``cc_disable_timeout``, ``cc_random_1``, ``cc_random_3``,
+       ``cc_random_4``
    * - ``c_doorbell_queue_full``
      - The doorbell queue is full and ``db_tready`` is low
-     - ``cc_queues``
+     - ``cc_queues``, ``cc_errors``, ``cc_paths_mss``, ``cc_random_*``
    * - ``c_disable_with_grants_queued``
      - A flow is disabled while grants of it wait in the grant FIFO
      - ``cc_disable_queued``, ``cc_random_*``
    * - ``c_attempt_blocked_by_doorbell``
      - A grant attempt waits while a doorbell takes the pipeline slot
-     - ``cc_queues``, ``cc_perf_many``
+     - ``cc_perf_many``, ``cc_queues``, ``cc_doorbell_window``,
+       ``cc_random_*``
    * - ``c_grant_fifo_full``
      - The grant FIFO is full
-     - ``cc_queues``, ``cc_disable_queued``
+     - ``cc_disable_queued``, ``cc_queues``, ``cc_paths_mss``,
+       ``cc_random_*``
    * - ``c_doorbell_in_window``
      - A doorbell meets a grant of its flow within the window D
-     - ``cc_doorbell_window``, ``cc_random_*``
+     - ``cc_doorbell_window``, ``cc_coupled_limit``,
+       ``cc_disable_queued``, ``cc_random_*``
    * - ``c_reset_under_traffic``
      - Reset is asserted with doorbells queued or grants in the engine
      - ``cc_reset_traffic``, ``cc_random_*``
    * - ``c_doorbell_first_cycle``
      - A doorbell is taken in cycle 0 after reset
-     - ``cc_reset``, ``cc_reset_traffic``
+     - ``cc_reset``, ``cc_reset_traffic``, ``cc_random_*``
    * - ``c_apb_first_cycle``
      - An APB access has its setup phase in cycle 0 after reset
-     - ``cc_reset``, ``cc_reset_traffic``
+     - ``cc_reset``, ``cc_reset_traffic``, ``cc_coupled_limit``,
+       ``cc_random_*``
 
-The points are declared by the checkers of the engine. The test names in the
-last column are the ones whose traffic is meant to cause each event, and they
-have not been checked against a coverage run.
+The points are declared by the checkers of the engine. The last column
+names tests that hit each point in a Verilator run of every test of
+``dv/cc/tests.txt`` with the checkers' cover properties counted. Every point
+was hit, and every test that this plan aimed at a point hit it. Because
+every test starts its first register access in cycle 0, most tests also hit
+``c_apb_first_cycle``.
 
 Known issues
 ============
