@@ -142,6 +142,7 @@ module frb_cc_regs
   held_access_t                                held_q;
   held_access_t                                held;
   logic                                        pending_q;
+  logic                                        params_stale_q;
   logic         [   WORD_W-1:0]                word;
   reg_decode_t                                 decode;
   logic         [DATA_BITS-1:0]                byte_mask;
@@ -405,8 +406,9 @@ module frb_cc_regs
     end
   end
 
-  // Present a pipeline access until it is taken
-  assign regs_pipe_access_valid = pending_q;
+  // Present a pipeline access until it is taken. An access waits while a tick pass holds
+  // parameters older than a completed write, so that its own checks see the written values.
+  assign regs_pipe_access_valid = pending_q && !params_stale_q;
   assign regs_pipe_access = '{
           kind: held_q.kind,
           flow : held_q.flow,
@@ -421,7 +423,7 @@ module frb_cc_regs
       pending_q <= 1'b0;
     end else if (setup) begin
       pending_q <= held.through_pipe;
-    end else if (pipe_regs_access_ready) begin
+    end else if (regs_pipe_access_valid && pipe_regs_access_ready) begin
       pending_q <= 1'b0;
     end
   end
@@ -534,6 +536,16 @@ module frb_cc_regs
           byte_shift: params_next.byte_shift,
           hold_ticks: params_next.hold_ticks
       };
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      params_stale_q <= 1'b0;
+    end else if (!pipe_regs_tick_active) begin
+      params_stale_q <= 1'b0;
+    end else if (write_ok && (held_q.sel == SEL_PARAM)) begin
+      params_stale_q <= 1'b1;
     end
   end
 

@@ -611,15 +611,18 @@ module tb_cc_regs_header;
     apb_read(frb_cc_h_value("REG_RATE_AI"), data);
     expect_equal("RATE_AI read during the tick", data, 32'h00400);
     expect_equal("RATE_AI field during the tick", regs_params.rate_ai, 32'h00777);
-    pipe_regs_tick_active = 1'b0;
-    @(negedge clk);
+    fork
+      begin
+        repeat (6) @(negedge clk);
+        pipe_regs_tick_active = 1'b0;
+      end
+      apb_access(1'b0, frb_cc_h_flow_reg(FLOW_MAX_RATE, 3), '0, '0, data, error, waits);
+    join
     expect_equal("RATE_AI field after the tick", regs_params.rate_ai, 32'h00400);
+    expect_equal("a flow register read held back by the tick",
+                 (waits >= 5) && (last_access.kind == ACCESS_READ_MAX) && !error, 1);
 
     $display("frb_cc_regs.h: flow registers through the pipeline");
-    for (int f = 0; f < FLOWS; f++) begin
-      config_store[f] = frb_cc_h_value("FLOW_CONFIG_RESET");
-      max_store[f] = frb_cc_h_value("FLOW_MAX_RATE_RESET");
-    end
     for (int draw = 0; draw < 24; draw++) begin
       int unsigned paths;
       int unsigned mss;
@@ -751,6 +754,10 @@ module tb_cc_regs_header;
     rst_n = 1'b1;
     @(negedge clk);
 
+    for (int f = 0; f < FLOWS; f++) begin
+      config_store[f] = frb_cc_h_value("FLOW_CONFIG_RESET");
+      max_store[f] = frb_cc_h_value("FLOW_MAX_RATE_RESET");
+    end
     check_constants();
     check_registers();
 

@@ -124,6 +124,10 @@ module frb_cc_regs_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     regs_pipe_access_valid |-> access && held_through_pipe && !accepted_q);
 
+  a_access_sees_written_params :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    regs_pipe_access_valid |-> regs_params == params_q);
+
   a_access_held :
   assert property (@(posedge clk) disable iff (!rst_n)
     regs_pipe_access_valid && !pipe_regs_access_ready |=> regs_pipe_access_valid && $stable(
