@@ -65,6 +65,83 @@ class frb_cc_tb_directed extends frb_cc_tb_env;
     write_expect(REG_STATE_SELECT, 0, 0, "STATE_SELECT back to zero");
   endtask
 
+  // Whether a merged value is taken and what it reads back as, for the
+  // registers that the strobe walk visits. Flow registers are those of a
+  // disabled flow.
+  function bit legal(logic [11:0] addr, logic [31:0] value, output logic [31:0] stored);
+    longint rate_min = score.get(REG_RATE_MIN);
+    longint line = score.get(REG_LINE_RATE);
+    stored = value;
+    case (addr)
+      REG_PERIOD: return value >= 10 && value <= 17;
+      REG_ALPHA_SHIFT: return value >= 1 && value <= 10;
+      REG_RECOVERY_STEPS: return value >= 1 && value <= 14;
+      REG_BYTE_SHIFT: return value >= 6 && value <= 24;
+      REG_BURST: begin
+        stored = value & 32'hFFFF;
+        return stored >= 64;
+      end
+      REG_HOLD_TICKS: begin
+        stored = value & 32'hFF;
+        return stored >= 1;
+      end
+      REG_RATE_MIN: begin
+        stored = value & 32'hF_FFFF;
+        return stored >= 1 && stored <= line;
+      end
+      REG_LINE_RATE: begin
+        stored = value & 32'hF_FFFF;
+        return stored >= rate_min;
+      end
+      REG_RATE_AI, REG_RATE_HAI: begin
+        stored = value & 32'hF_FFFF;
+        return 1;
+      end
+      REG_RATE_INIT: begin
+        stored = value & 32'hF_FFFF;
+        return stored >= 1;
+      end
+      REG_IRQ_ENABLE: begin
+        stored = value & 32'h7;
+        return 1;
+      end
+      REG_STATE_SELECT: begin
+        stored = value & 32'h33F;
+        return 1;
+      end
+      default: begin
+        int f = int'((addr - REG_FLOW_BASE) / REG_FLOW_STRIDE);
+        if (addr[3:0] == REG_FLOW_CONFIG) begin
+          longint paths = longint'(value[2:0]);
+          longint mss = longint'(value[29:16]);
+          stored = value & 32'h3FFF_0017;
+          return paths >= 1 && paths <= 4 && mss >= 64 && mss <= 9216 &&
+              longint'(score.flow[f].max_value[19:0]) >= paths * rate_min;
+        end
+        stored = value & 32'hF_FFFF;
+        return longint'(stored) >= longint'(score.flow[f].config_value[2:0]) * rate_min;
+      end
+    endcase
+  endfunction
+
+  // Write a target one byte lane at a time, each write judged on its merged
+  // value. Lanes above the first carry zeros where the field's width is not
+  // given, since a one there may be out of range or reserved.
+  task strobe_walk(logic [11:0] addr, logic [31:0] target, bit narrow = 0);
+    logic [31:0] old;
+    logic [31:0] stored;
+    read_value(addr, old);
+    for (int lane = 0; lane < 4; lane++) begin
+      logic [3:0] strb = 4'(1 << lane);
+      logic [31:0] data = narrow && lane > 0 ? 32'h0 : target;
+      logic [31:0] merged = (old & ~strobe_mask(strb)) | (data & strobe_mask(strb));
+      bit taken = legal(addr, merged, stored);
+      write_expect(addr, data, !taken, $sformatf("lane %0d of %03h", lane, addr), strb);
+      if (taken) old = stored;
+      read_expect(addr, old, '1, $sformatf("%03h after a write of lane %0d", addr, lane));
+    end
+  endtask
+
   // ------------------------------------------------------------------
   // Smoke
   // ------------------------------------------------------------------
@@ -267,6 +344,32 @@ class frb_cc_tb_directed extends frb_cc_tb_env;
     write_expect(flow_reg(4, REG_FLOW_MAX_RATE), 32'h0001_0000, 0, "FLOW_MAX_RATE4 byte 2",
                  4'b0100);
     read_expect(flow_reg(4, REG_FLOW_MAX_RATE), 32'h0001_FFFF, '1, "FLOW_MAX_RATE4 byte 2");
+
+    // Every lane of every writable register, some lanes refused
+    strobe_walk(REG_PERIOD, 32'h0000_000B, 1);
+    strobe_walk(REG_ALPHA_SHIFT, 32'h0000_0007, 1);
+    strobe_walk(REG_RECOVERY_STEPS, 32'h0000_000D, 1);
+    strobe_walk(REG_BYTE_SHIFT, 32'h0000_0015, 1);
+    strobe_walk(REG_BURST, 32'hFF5A_0020);
+    strobe_walk(REG_BURST, 32'h0000_1234);
+    strobe_walk(REG_HOLD_TICKS, 32'hFFFF_FF00);
+    strobe_walk(REG_HOLD_TICKS, 32'h1234_56C3);
+    strobe_walk(REG_RATE_AI, 32'hA5A5_A5A5);
+    strobe_walk(REG_RATE_HAI, 32'h5A5A_5A5A);
+    strobe_walk(REG_RATE_INIT, 32'hFF00_0000);
+    strobe_walk(REG_RATE_INIT, 32'h0003_0201);
+    strobe_walk(REG_LINE_RATE, 32'h0000_0080);
+    strobe_walk(REG_RATE_MIN, 32'h0007_3FFF);
+    strobe_walk(REG_RATE_MIN, 32'h0000_0100);
+    strobe_walk(REG_LINE_RATE, 32'h000F_FFFF);
+    strobe_walk(REG_IRQ_ENABLE, 32'hFFFF_FF05);
+    strobe_walk(REG_STATE_SELECT, 32'hFFFF_FFFF);
+    strobe_walk(flow_reg(5, REG_FLOW_CONFIG), config_word(3, 1, 4000) | 32'hC000_FFE8);
+    strobe_walk(flow_reg(5, REG_FLOW_CONFIG), config_word(0, 0, 9300));
+    strobe_walk(flow_reg(5, REG_FLOW_MAX_RATE), 32'h00F0_0200);
+    strobe_walk(flow_reg(5, REG_FLOW_MAX_RATE), 32'h0000_0100);
+    foreach (params[i]) write_expect(params[i], resets[i], 0, "parameter back to reset");
+    write_expect(REG_IRQ_ENABLE, 0, 0, "IRQ_ENABLE back");
 
     // Parameters that an enabled flow relies on
     $display("[%0d] rules of enabled flows", now());
