@@ -226,7 +226,9 @@ Tests
        parameter below, at and above its range, ``RATE_MIN`` against
        ``LINE_RATE``, reserved bits of the registers whose field widths the
        specification gives, and partial strobes that make a merged value
-       legal or out of range. Then checks the rules of enabled flows, M
+       legal or out of range. Every byte lane of every writable register is
+       then written alone, each write judged on its merged value and read
+       back. Then checks the rules of enabled flows, M
        below K x ``RATE_MIN`` for configuration and enable, and the
        interrupt bits, their clearing and the ``irq`` level
    * - ``cc_reset``
