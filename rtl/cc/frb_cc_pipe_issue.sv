@@ -65,6 +65,8 @@ module frb_cc_pipe_issue
   logic                 doorbell_take;
   logic                 attempt_take;
   logic                 turn_doorbell_q;
+  logic                 doorbell_held_q;
+  logic                 doorbell_turn;
   logic [QUIET_W-1:0]   doorbell_quiet_q;
   logic                 doorbell_settled;
 
@@ -129,23 +131,29 @@ module frb_cc_pipe_issue
       !access_open && flow_free(access_flow, active, tick_lock_valid, tick_lock_flow) &&
       (!access_enable || enable_room);
 
-  // Doorbells and grant attempts take turns
+  // Doorbells and grant attempts take turns. A doorbell whose flow was held
+  // in the last cycle gives up its turn, so that the attempt's ready comes
+  // from flops and not from the interlock lookup of the doorbell's flow.
   assign slot_free = init_done && !tick_take && !own_slot && !access_take;
   assign doorbell_free = flow_free(doorbell_flow, active, tick_lock_valid, tick_lock_flow);
+  assign doorbell_turn = turn_doorbell_q && !doorbell_held_q;
   assign pipe_doorbell_ready = slot_free && doorbell_free &&
-      (turn_doorbell_q || !sched_pipe_attempt_valid);
-  assign pipe_sched_attempt_ready = slot_free &&
-      !(doorbell_pipe_valid && doorbell_free && turn_doorbell_q);
+      (doorbell_turn || !sched_pipe_attempt_valid);
+  assign pipe_sched_attempt_ready = slot_free && !(doorbell_pipe_valid && doorbell_turn);
   assign doorbell_take = doorbell_pipe_valid && pipe_doorbell_ready;
   assign attempt_take = sched_pipe_attempt_valid && pipe_sched_attempt_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       turn_doorbell_q <= 1'b0;
-    end else if (doorbell_take) begin
-      turn_doorbell_q <= 1'b0;
-    end else if (attempt_take) begin
-      turn_doorbell_q <= 1'b1;
+      doorbell_held_q <= 1'b0;
+    end else begin
+      doorbell_held_q <= doorbell_pipe_valid && !doorbell_free;
+      if (doorbell_take) begin
+        turn_doorbell_q <= 1'b0;
+      end else if (attempt_take) begin
+        turn_doorbell_q <= 1'b1;
+      end
     end
   end
 

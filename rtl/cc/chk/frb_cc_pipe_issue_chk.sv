@@ -24,7 +24,7 @@ module frb_cc_pipe_issue_chk
     input logic               doorbell_pipe_valid,
     input logic               doorbell_free,
     input logic               sched_pipe_attempt_valid,
-    input logic               turn_doorbell_q
+    input logic               doorbell_turn
 );
 
   // A tick finds no running tick, and owned slots never overlap
@@ -45,14 +45,14 @@ module frb_cc_pipe_issue_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       access_take && access_enable |-> !enable_running_q);
 
-  // Doorbells and attempts take turns when both wait
+  // Doorbells and attempts take turns when both can go
   a_one_take :
   assert property (@(posedge clk) disable iff (!rst_n) !(doorbell_take && attempt_take));
 
   a_turns :
   assert property (@(posedge clk) disable iff (!rst_n)
       slot_free && doorbell_pipe_valid && doorbell_free && sched_pipe_attempt_valid |->
-      (turn_doorbell_q ? doorbell_take : attempt_take));
+      (doorbell_turn ? doorbell_take : attempt_take));
 
 endmodule
 
