@@ -291,6 +291,40 @@ class frb_cc_tb_corner extends frb_cc_tb_directed;
   endtask
 
   // ------------------------------------------------------------------
+  // Tokens of a disabled flow after BURST changes
+  // ------------------------------------------------------------------
+
+  // The flow keeps its state while disabled, and its tokens are read
+  // refilled to the read. BURST may change only while every flow is
+  // disabled, so this is the one case in which a read meets a burst size
+  // below the tokens last stored.
+  task test_disabled_tokens();
+    logic [31:0] data;
+    set_param(REG_BURST, 40000);
+    start_flow(6, 2, 1, 1024, 'h40000);
+    doorbell(6, 3000);
+    wait_drained();
+    cycles(3000);
+    disable_flow(6);
+    wait_not_busy(6);
+    for (int i = 0; i < 3; i++) begin
+      longint burst = i == 0 ? 2000 : (i == 1 ? 65535 : 64);
+      set_param(REG_BURST, burst);
+      cycles(200);
+      for (int p = 0; p < 2; p++) begin
+        read_state(6, p, REG_STATE_TOKENS, data);
+        $display("[%0d] BURST %0d: flow 6 path %0d tokens %0d bytes", now(), burst, p,
+                 longint'(signed'(data)) / TOKEN_ONE);
+        expect_true(longint'(signed'(data)) <= burst * TOKEN_ONE, $sformatf(
+                    "flow 6 path %0d tokens %0d above BURST %0d", p, longint'(signed'(data)), burst));
+      end
+    end
+    enable(6);
+    doorbell(6, 5000);
+    final_check();
+  endtask
+
+  // ------------------------------------------------------------------
   // Slow paths whose debt takes many periods to pay back
   // ------------------------------------------------------------------
 

@@ -270,6 +270,43 @@ class frb_cc_tb_env;
     end while (status[STATUS_BUSY_BIT]);
   endtask
 
+  // Unsent bytes and sequence against the bytes of the flow, tokens within
+  // their range, and paths K to 3 with zero state, engine idle. The tokens
+  // of a disabled flow are left to cc_disabled_tokens, because BURST may
+  // have changed since the flow was disabled.
+  task check_flow_state(int f);
+    frb_cc_tb_flow fl = score.flow[f];
+    logic [31:0] data;
+    if (fl.epochs == 0) return;
+    read_state(f, 0, REG_STATE_UNSENT, data);
+    if (!fl.lost_track) begin
+      expect_true(longint'(data) == fl.unsent(), $sformatf(
+                  "flow %0d STATE_UNSENT %0d, expected %0d", f, data, fl.unsent()));
+      read_value(REG_STATE_SEQUENCE, data);
+      expect_true(longint'(data) == (fl.granted & 64'hFFFF_FFFF), $sformatf(
+                  "flow %0d STATE_SEQUENCE %0d, expected %0d", f, data, fl.granted));
+    end
+    for (int p = 0; p < PATHS; p++) begin
+      longint tokens;
+      if (p < fl.paths && !fl.enabled) continue;
+      read_state(f, p, REG_STATE_TOKENS, data);
+      tokens = longint'(signed'(data));
+      if (p < fl.paths) begin
+        expect_true(tokens >= -longint'(fl.mss) * TOKEN_ONE &&
+                    tokens <= score.get(REG_BURST) * TOKEN_ONE, $sformatf(
+                    "flow %0d path %0d tokens %0d outside -MSS to BURST", f, p, tokens));
+      end else begin
+        expect_true(data == 0, $sformatf("flow %0d unused path %0d tokens %0d", f, p, tokens));
+        for (int s = 2; s < 8; s++) begin
+          if (s == 5) continue;
+          read_value(REG_STATE_UNSENT + 12'(4 * s), data);
+          expect_true(data == 0, $sformatf("flow %0d unused path %0d state %03h reads %08h", f, p,
+                                           REG_STATE_UNSENT + 12'(4 * s), data));
+        end
+      end
+    end
+  endtask
+
   // Counters, FLOW_STATUS of every flow and the interrupt, engine idle
   task final_check(bit drain = 1);
     logic [31:0] data;
@@ -318,6 +355,9 @@ class frb_cc_tb_env;
                   "FLOW_STATUS%0d reads %08h, flow %s, K = %0d", f, status,
                   fl.enabled ? "enabled" : "disabled", fl.paths));
     end
+
+    // Flow state of every flow that was enabled
+    for (int f = 0; f < FLOWS; f++) check_flow_state(f);
 
     // Interrupt level against its registers
     read_value(REG_IRQ_STATUS, status);
