@@ -50,7 +50,6 @@ module frb_cc_rate
     action_e                      action;
     logic                         fixed;
     increase_e                    increase;
-    logic                         up_old;
     logic                         up_new;
     logic [HOLD_W-1:0]            hold;
     logic [RATE_W-1:0]            rate_current;
@@ -69,7 +68,6 @@ module frb_cc_rate
     logic [PATH_W-1:0]            path;
     action_e                      action;
     logic                         fixed;
-    logic                         up_old;
     logic                         up_new;
     logic [HOLD_W-1:0]            hold;
     logic [RATE_W-1:0]            rate_current;
@@ -154,6 +152,7 @@ module frb_cc_rate
   logic        [     RATE_W-1:0] dcqcn_cap;
   logic        [     RATE_W-1:0] enable_rate;
   logic        [     RATE_W-1:0] new_rate;
+  logic                          old_up;
   logic        [     RATE_W-1:0] old_share;
   logic        [     RATE_W-1:0] new_share;
   logic signed [ HEADROOM_W-1:0] headroom_next;
@@ -197,7 +196,6 @@ module frb_cc_rate
         action: ACTION_PASS,
         fixed: pipe_rate_entry.fixed,
         increase: INCREASE_FAST,
-        up_old: path_in.up,
         up_new: path_in.up,
         hold: path_in.hold,
         rate_current: path_in.rate_current,
@@ -211,7 +209,6 @@ module frb_cc_rate
     };
 
     if (!tick) begin
-      decoded.up_old = 1'b0;
       decoded.up_new = pipe_rate_entry.in_use;
       decoded.hold   = '0;
       decoded.step_i = '0;
@@ -321,7 +318,6 @@ module frb_cc_rate
         path: decoded_q.path,
         action: decoded_q.action,
         fixed: decoded_q.fixed,
-        up_old: decoded_q.up_old,
         up_new: decoded_q.up_new,
         hold: decoded_q.hold,
         rate_current: decoded_q.rate_current,
@@ -404,7 +400,10 @@ module frb_cc_rate
   end
 
   // Update the headroom by the path's old share less its new one
-  assign old_share = multiplied_q.up_old ? multiplied_q.rate_current : '0;
+  assign old_up = (multiplied_q.action == ACTION_DOWN) || (multiplied_q.action == ACTION_CUT) ||
+      (multiplied_q.action == ACTION_QUIET) ||
+      ((multiplied_q.action == ACTION_PASS) && multiplied_q.up_new);
+  assign old_share = old_up ? multiplied_q.rate_current : '0;
   assign new_share = multiplied_q.up_new ? new_rate : '0;
 
   always_comb begin
