@@ -516,7 +516,7 @@ module tb_cc_rate;
     value = reset_params();
     change_params(value);
 
-    // Time-out of an up path
+    // Take an up path down
     single("timeout, DCQCN", 1'b0, KIND_TIMEOUT, make_rate(1'b1, 0, 100000, 200000, 30000, 7, 3),
            -5000, 123456, want);
     expect_value("timeout Rc", want.rate.rate_current, 256);
@@ -535,7 +535,7 @@ module tb_cc_rate;
     expect_value("fixed timeout down", want.down, 1);
     expect_value("fixed timeout cut", want.cut, 0);
 
-    // Down paths count their hold down and come back
+    // Count down the hold and bring paths back
     for (int k = 0; k < 4; k++) begin
       single($sformatf("hold, DCQCN, %s recorded", kind_e'(k)), 1'b0, kind_e'(k), make_rate(
              1'b0, 3, 256, 50000, 40000, 0, 0), 0, 0, want);
@@ -556,7 +556,7 @@ module tb_cc_rate;
     single("hold at 255", 1'b0, KIND_NONE, make_rate(1'b0, 255, 256, 1000, 0, 0, 0), 0, 0, want);
     expect_value("hold from 255", want.rate.hold, 254);
 
-    // Cuts
+    // Cut on LOSS and CNP
     single("loss halves Rc rounding up", 1'b0, KIND_LOSS, make_rate(1'b1, 0, 1001, 4000, 1000, 9,
            9), 4096, 99999, want);
     expect_value("loss Rc", want.rate.rate_current, 501);
@@ -598,7 +598,7 @@ module tb_cc_rate;
     expect_value("fixed quiet j", want.rate.step_j, 4);
     expect_value("fixed quiet bytes", want.bytes, 1 << 20);
 
-    // Quiet step and the three increases
+    // Step quietly through the three increases
     single("fast recovery", 1'b0, KIND_NONE, make_rate(1'b1, 0, 1000, 3000, 65536, 0, 0), 8, 10,
            want);
     expect_value("fast Rt", want.rate.rate_target, 3000);
@@ -656,7 +656,7 @@ module tb_cc_rate;
            8, 0), 0, 0, want);
     expect_value("at line Rc", want.rate.rate_current, RATE_TOP);
 
-    // Line rate below the target's step, other shifts and limits
+    // Try a low line rate and the other parameter limits
     value.line_rate = 20'd50000;
     value.rate_ai = 20'd40000;
     change_params(value);
@@ -707,7 +707,7 @@ module tb_cc_rate;
     single("hold 255 timeout", 1'b0, KIND_TIMEOUT, make_rate(1'b1, 0, 5, 9, 0, 0, 0), 0, 0, want);
     expect_value("hold 255", want.rate.hold, 255);
 
-    // Paths not in use pass unchanged
+    // Pass paths not in use unchanged
     value = reset_params();
     change_params(value);
     for (int k = 0; k < 4; k++) begin
@@ -760,7 +760,7 @@ module tb_cc_rate;
       kinds[p]  = KIND_NONE;
     end
 
-    // Path 1 comes back at RATE_MIN beside a path at the maximum
+    // Bring path 1 back at RATE_MIN beside a path at the maximum
     for (int s = 0; s < 2; s++) begin
       rates[0] = make_rate(1'b1, 0, 1000, 1000, 0, 9, 9);
       rates[1] = make_rate(1'b0, 1, 10, 900, 0, 0, 0);
@@ -772,7 +772,7 @@ module tb_cc_rate;
       expect_value("path 1 up", results[1].rate.up, 1);
     end
 
-    // Positive headroom shared in order
+    // Share positive headroom in order
     for (int s = 0; s < 2; s++) begin
       rates[0] = make_rate(1'b1, 0, 1000, 3000, 0, 0, 0);
       rates[1] = make_rate(1'b1, 0, 1500, 3000, 0, 0, 0);
@@ -787,7 +787,7 @@ module tb_cc_rate;
       end
     end
 
-    // Headroom exactly zero, then negative, then just enough
+    // Try headroom of zero, below zero and one
     rates[0] = make_rate(1'b1, 0, 1000, 3000, 0, 0, 0);
     rates[1] = make_rate(1'b1, 0, 2000, 3000, 0, 0, 0);
     tick("zero headroom", 1'b0, 2, 3000, 0, kinds, rates, tokens, bytes, results);
@@ -816,7 +816,7 @@ module tb_cc_rate;
     kinds[0] = KIND_NONE;
     kinds[2] = KIND_NONE;
 
-    // K = 1 to 4 in every rotation, near the maximum
+    // Sweep K and the rotation near the maximum
     for (int k = 1; k <= 4; k++) begin
       for (int s = 0; s < k; s++) begin
         for (int near = -2; near <= 2; near++) begin
@@ -833,7 +833,7 @@ module tb_cc_rate;
       end
     end
 
-    // Sums near the top of the range, no wrap of S or H
+    // Keep S and H from wrapping near the top of the range
     for (int s = 0; s < 4; s++) begin
       for (int p = 0; p < 4; p++) begin
         rates[p] = make_rate(1'b1, 0, RATE_TOP - p, RATE_TOP, 0, 15, 15);
@@ -848,7 +848,7 @@ module tb_cc_rate;
     tick("four slow paths under the top maximum", 1'b0, 4, RATE_TOP, 2, kinds, rates, tokens,
          bytes, results);
 
-    // Ticks of two flows back to back: the second starts its own sum
+    // Tick flows back to back, each with its own sum
     for (int p = 0; p < 4; p++) begin
       rates[p] = make_rate(1'b1, 0, 5000, 9000, 0, 0, 0);
     end
@@ -861,7 +861,7 @@ module tb_cc_rate;
     tick("after idle cycles", 1'b0, 2, 10000, 1, kinds, rates, tokens, bytes, results);
     expect_value("after idle, no headroom", results[1].rate.rate_current, 5000);
 
-    // Fixed mode ignores the limit
+    // Skip the limit in fixed mode
     for (int p = 0; p < 4; p++) begin
       rates[p] = make_rate(1'b1, 0, 9000, 9000, 0, 15, 15);
     end
@@ -894,7 +894,7 @@ module tb_cc_rate;
     value.rate_init = 20'd70000;
     change_params(value);
 
-    // DCQCN: the smallest of RATE_INIT, the share and the line rate
+    // Take the smallest of RATE_INIT, the share and the line rate
     for (int fixed = 0; fixed < 2; fixed++) begin
       for (int k = 1; k <= 4; k++) begin
         enable_flow($sformatf("enable K %0d, fixed %0d, top maximum", k, fixed), fixed[0], k,
@@ -917,7 +917,7 @@ module tb_cc_rate;
     enable_flow("enable K 4 DCQCN, small share", 1'b0, 4, 100000, results);
     expect_value("share below RATE_INIT", results[1].rate.rate_current, 25000);
 
-    // RATE_INIT below RATE_MIN, and a line rate below the share
+    // Lower RATE_INIT below RATE_MIN and the line rate below the share
     value.rate_init = 20'd1;
     value.rate_min = 20'd500;
     value.line_rate = 20'd20000;
@@ -939,7 +939,7 @@ module tb_cc_rate;
     enable_flow("enable at one", 1'b1, 1, 1, results);
     expect_value("enable at one", results[0].rate.rate_current, 1);
 
-    // Share of three over many maxima
+    // Split many maxima three ways
     for (int n = 0; n < 200; n++) begin
       int max_rate;
       max_rate = (n < 50) ? 3 * (n + 1) + (n % 3) : $urandom_range(3, RATE_TOP);
@@ -949,7 +949,7 @@ module tb_cc_rate;
                    max_rate / 3);
     end
 
-    // An enable between the paths of two ticks
+    // Enable with the reset parameters
     value = reset_params();
     change_params(value);
     enable_flow("enable after reset parameters", 1'b0, 4, 300000, results);
@@ -971,7 +971,7 @@ module tb_cc_rate;
     value.rate_min = 20'd1;
     change_params(value);
 
-    // Hand values at both ends
+    // Compare hand values at both ends
     cc_rate_ref_recip(1, q, n);
     expect_value("Q of 1", q, 65280);
     expect_value("n of 1", n, 0);
@@ -986,7 +986,7 @@ module tb_cc_rate;
     expect_value("wait of 1 at rate 1", cc_rate_ref_wait(1, 65280, 0), 1);
     expect_value("wait of 2^20 - 1 at the top rate", cc_rate_ref_wait(RATE_TOP, 32768, 19), 1);
 
-    // The guarantee of the specification for every rate, and the exact share
+    // Sweep the guarantee over every rate, and the share over every maximum
     sweep_bad = cc_rate_ref_guarantee_sweep(1, sweep_checks);
     $display("tb_cc_rate: wait estimate above ceil(D / R) in %0d of %0d cases", sweep_bad,
              sweep_checks);
@@ -999,7 +999,7 @@ module tb_cc_rate;
     if (sweep_bad != 0) fail($sformatf("specification: %0d shares differ from floor(M / K)",
                                        sweep_bad));
 
-    // Rates at both ends and at every leading one, through the datapath
+    // Send rates at both ends and at every leading one
     rates = '{1, 2, 3, 255, 256, 257, 511, 512, 513, RATE_TOP, RATE_TOP - 1, 1 << 19};
     for (int b = 0; b < RATE_W; b++) begin
       rates.push_back(1 << b);
@@ -1016,7 +1016,7 @@ module tb_cc_rate;
              make_rate(1'b1, 0, rates[r], rates[r], 0, 0, 0), 0, 0, results[0]);
     end
 
-    // Every rate once through the datapath, one a cycle, as a one-path fixed-rate enable
+    // Send every rate once, one a cycle, as a one-path fixed-rate enable
     stride = 1;
     void'($value$plusargs("recip_stride=%d", stride));
     $display("tb_cc_rate: every %0d rate from 1 to 2^20 - 1 through the datapath", stride);
@@ -1133,7 +1133,7 @@ module tb_cc_rate;
     max_rate = draw_rate_value(paths * low, RATE_TOP);
     share = cc_rate_ref_share(max_rate, paths);
 
-    // Enables now and then
+    // Enable now and then
     if ($urandom_range(0, 9) == 0) begin
       enable_flow("random enable", fixed, paths, max_rate, results);
       return;
@@ -1236,7 +1236,7 @@ module tb_cc_rate;
     in_valid = 1'b0;
     in_entry = random_entry();
 
-    // Reset
+    // Reset the unit
     rst_n = 1'b0;
     repeat (RESET_CYCLES) @(posedge clk);
     #1;

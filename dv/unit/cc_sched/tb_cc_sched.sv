@@ -431,12 +431,12 @@ module tb_cc_sched;
     next = cycle + 1;
     slot_taken = 1'b0;
 
-    // Drop passes that ended in this cycle
+    // Drop the passes that ended in this cycle
     for (int i = passes.size() - 1; i >= 0; i--) begin
       if (passes[i].last <= cycle) passes.delete(i);
     end
 
-    // The event that entered in this cycle
+    // Take the event of this cycle
     tick_now = cycle == next_tick;
     if (tick_now) begin
       slot_taken = 1'b1;
@@ -488,7 +488,7 @@ module tb_cc_sched;
       if (model_enabled[f] && doorbells[f] < DB_QUEUE_DEPTH) doorbells[f]++;
     end
 
-    // Grants leave the FIFO after a while
+    // Let grants leave the FIFO after a while
     for (int i = grant_leave.size() - 1; i >= 0; i--) begin
       if (grant_leave[i] <= cycle) begin
         grant_leave.delete(i);
@@ -496,7 +496,7 @@ module tb_cc_sched;
       end
     end
 
-    // Inputs of the next cycle
+    // Set the inputs of the next cycle
     drive.active = '0;
     drive.pending = '0;
     drive.queued = '0;
@@ -649,7 +649,7 @@ module tb_cc_sched;
     expect_none("after reset");
     check(enabled === '0, $sformatf("sched_enabled %h after reset", enabled));
 
-    // Enable: ready from the next cycle
+    // Enable a flow, ready from the next cycle
     enable_now(5, 0);
     drive.attempt_ready = 1'b0;
     step();
@@ -658,7 +658,7 @@ module tb_cc_sched;
     step();
     expect_attempt(5, "attempt held while not taken");
 
-    // Each blocker on its own
+    // Hold the flow back one way at a time
     drive.pending[5] = 1'b1;
     step();
     expect_none("doorbell pending");
@@ -688,7 +688,7 @@ module tb_cc_sched;
     check(busy[5] === 1'b1, "busy with a grant queued");
     drive.queued[5] = 1'b0;
 
-    // Waits at 0, 1 and 2, in the middle and at the clamp
+    // Measure waits from 0 to the clamp
     foreach (seen[f]) seen[f] = -1;
     measure_wait(5, 0, 4);
     measure_wait(5, 1, 3);
@@ -698,7 +698,7 @@ module tb_cc_sched;
     measure_wait(5, 1000, 3);
     measure_wait(5, WAIT_MAX, 4);
 
-    // Nothing unsent, then no path up
+    // Clear the unsent bytes, then the paths
     drive.attempt_ready = 1'b0;
     send_update(5, 1'b0, 1'b1, 0);
     step();
@@ -713,7 +713,7 @@ module tb_cc_sched;
     step();
     expect_attempt(5, "after an update with bytes and a path");
 
-    // Disable: attempts in the disabling cycle only
+    // Disable, with attempts in the disabling cycle only
     drive.disable_valid = 1'b1;
     drive.disable_flow = 6'd5;
     step();
@@ -733,7 +733,7 @@ module tb_cc_sched;
     step();
     expect_attempt(5, "due 7 cycles after the enable");
 
-    // Enable whose update comes one cycle later, while the pass holds the flow
+    // Send the enable's update one cycle late, while the pass holds the flow
     drive.active[9] = 1'b1;
     step();
     drive.enable_valid = 1'b1;
@@ -745,7 +745,7 @@ module tb_cc_sched;
     step();
     check(attempt_valid === 1'b1, "an attempt with flows 5 and 9 ready");
 
-    // Two ready flows share the picks
+    // Share the picks between two ready flows
     answer_picks = 1'b1;
     drive.attempt_ready = 1'b1;
     begin
@@ -762,7 +762,7 @@ module tb_cc_sched;
             "eight picks of two ready flows went %0d to 5 and %0d to 9", picks_5, picks_9));
     end
 
-    // Busy follows each mask in the same cycle
+    // Toggle the busy masks at random
     for (int n = 0; n < 64; n++) begin
       drive.pending = {$urandom(), $urandom()};
       drive.active = {$urandom(), $urandom()};
@@ -776,7 +776,7 @@ module tb_cc_sched;
     drive.queued = '0;
     drive.credit = 1'b1;
 
-    // Every flow enabled one after another, each ready at once
+    // Enable every flow, each ready at once
     drive.attempt_ready = 1'b0;
     for (int f = 0; f < FLOWS; f++) begin
       if (f != 5 && f != 9) enable_now(f, 0);
@@ -867,7 +867,7 @@ module tb_cc_sched;
     case (test_name)
       "basic": test_basic();
       "fair": begin
-        // Every flow enabled and ready again right after its pass
+        // Keep every flow enabled and ready again after its pass
         enable_percent = 40;
         disable_percent = 0;
         doorbell_percent = 2;
@@ -894,7 +894,7 @@ module tb_cc_sched;
         check_cover(5);
       end
       "wrap": begin
-        // The time counter wraps during the run
+        // Wrap the time counter during the run
         time_start = 64'h1_0000_0000 - 64'(cycles / 2);
         long_wait_percent = 30;
         test_random(cycles);
