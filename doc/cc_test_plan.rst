@@ -92,6 +92,12 @@ Checks of the testbench
      - At the end of every test each flow's ``ENABLED`` matches the writes,
        ``BUSY`` is clear, no path at or above K is up, and ``irq`` equals the
        OR of ``IRQ_STATUS`` and ``IRQ_ENABLE``.
+   * - Flow state
+     - At the end of every test, for every flow that was enabled,
+       ``STATE_UNSENT`` equals the accepted doorbell bytes less the bytes
+       granted, ``STATE_SEQUENCE`` equals the bytes granted, paths K to 3
+       read zero, and the tokens of an enabled flow's paths lie from -MSS to
+       ``BURST``.
    * - APB wait states
      - Accesses that do not go through the event pipeline, and
        ``FLOW_CONTROL`` writes of ``ENABLE`` = 0, complete without wait
@@ -290,6 +296,16 @@ Tests
        1,500 to 9,216 and ``BURST`` 2,164, so that each grant's debt takes
        several tick periods to pay back, run for 40,000 cycles under the
        pacing bound
+   * - ``cc_disabled_tokens``
+     - A flow is disabled with full buckets, ``BURST`` is then lowered to
+       2,000, raised to 65,535 and lowered to 64, and ``STATE_TOKENS`` of
+       both paths is read after each change and must not exceed ``BURST``
+   * - ``cc_long_idle``
+     - At ``PERIOD`` 17, one flow stays enabled and idle and another stays
+       disabled one MSS in debt for 340,000 cycles, longer than two
+       periods. Both must then read their tokens at ``BURST``, and the
+       enabled flow must spend its four full buckets (200,000 bytes) within
+       4,000 cycles
    * - ``cc_param_writes``
      - Writes ``RATE_AI`` with its setup phase at every cycle from 24
        cycles before to 8 cycles after a tick of an enabled flow, requires

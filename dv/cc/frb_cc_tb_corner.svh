@@ -325,6 +325,62 @@ class frb_cc_tb_corner extends frb_cc_tb_directed;
   endtask
 
   // ------------------------------------------------------------------
+  // Idle for longer than twice the longest period
+  // ------------------------------------------------------------------
+
+  // Flow 62 stays enabled and idle for 2.6 periods of 2^17 cycles, so its
+  // tokens must be at the burst size when bytes come. Flow 61 is disabled
+  // in debt right after a grant, so only a refill over the whole idle time
+  // brings its tokens to the burst size at the read.
+  task test_long_idle();
+    logic [31:0] data;
+    longint start;
+    set_param(REG_PERIOD, 17);
+    set_param(REG_BURST, 65535);
+    start_flow(62, 4, 1, 1024, 'h4000);
+    start_flow(61, 1, 1, 1024, 'h1000);
+    start_flow(3, 2, 0, 9216, 'hFFFFF);
+    doorbell(62, 5000);
+    doorbell(3, 20000);
+    doorbell(61, 2048);
+    wait_drained();
+    disable_flow(61);
+    wait_not_busy(61);
+    read_state(61, 0, REG_STATE_TOKENS, data);
+    $display("[%0d] flow 61 disabled with %0d bytes of tokens", now(), longint'(signed'(data)) / TOKEN_ONE);
+
+    // Idle, with a read now and then
+    start = now();
+    while (now() - start < 340000) begin
+      cycles(20000);
+      read_value(REG_TIME, data);
+    end
+
+    read_state(61, 0, REG_STATE_TOKENS, data);
+    expect_true(data == 32'(65535 * TOKEN_ONE), $sformatf(
+                "flow 61 tokens %0d after %0d idle cycles, expected BURST", longint'(signed'(data)),
+                now() - start));
+    for (int p = 0; p < 4; p++) begin
+      read_state(62, p, REG_STATE_TOKENS, data);
+      expect_true(data == 32'(65535 * TOKEN_ONE), $sformatf(
+                  "flow 62 path %0d tokens %0d after the idle time, expected BURST", p,
+                  longint'(signed'(data))));
+    end
+
+    // Four full buckets leave at once
+    start = now();
+    doorbell(62, 200000);
+    doorbell(3, 50000);
+    wait_streams_idle();
+    while (score.flow[62].granted < 205000 && now() - start < 4000) cycles(1);
+    $display("[%0d] flow 62 granted %0d bytes in %0d cycles after the idle time", now(),
+             score.flow[62].granted - 5000, now() - start);
+    expect_true(score.flow[62].granted >= 205000, "flow 62 did not spend its four full buckets at once");
+    check_rates(3, "after the idle time");
+    final_check();
+  endtask
+
+  // ------------------------------------------------------------------
   // Slow paths whose debt takes many periods to pay back
   // ------------------------------------------------------------------
 

@@ -484,6 +484,7 @@ class frb_cc_tb_tests extends frb_cc_tb_corner;
       "cc_slow_pacing": test_slow_pacing();
       "cc_param_writes": test_param_writes();
       "cc_disabled_tokens": test_disabled_tokens();
+      "cc_long_idle": test_long_idle();
       "cc_random": begin
         min_checks = 2000;
         test_random();
