@@ -23,7 +23,8 @@ The testbench keeps the engine's time counter as the ports show it. The
 counter is zero while ``rst_n`` is low and advances at every rising edge at
 which ``rst_n`` is high, so a transfer whose handshake completes at the edge
 that ends cycle n is taken in cycle n. Reset is asserted at a random point of
-a cycle and released a quarter of a cycle after a rising edge. The agents
+a cycle other than a rising edge and released a quarter of a cycle after a
+rising edge. The agents
 drive the inputs at falling edges and sample the handshakes at rising edges,
 so stimulus queued during reset is presented in cycle 0.
 
@@ -122,13 +123,14 @@ For flows without traffic the testbench also works out every rate itself,
 from the rate table, the increase step, the coupled limit with its rotating
 first path, and enable. It applies the feedback taken two or more cycles
 before each tick and keeps the rest for the next one, and it takes the
-global parameters written by accesses that completed before the tick. Where a test keeps a
-path granting far more than 2^``BYTE_SHIFT`` bytes in every period, it lets j
-rise with i. ``cc_rate_table``, ``cc_increase``, ``cc_feedback_timing``,
-``cc_coupled_limit``, ``cc_disable_timeout`` and ``cc_param_writes`` compare Rc, Rt, alpha,
-``UP``, the hold count, i and j of every path with these values as well as
-with the model. Each rate read is made at least 160 cycles before the next
-tick of its flow, so that it is decided.
+global parameters written by accesses that completed before the tick. Where
+a test keeps a path granting far more than B = 2^BYTE_SHIFT bytes in every
+period, it lets j rise with i. ``cc_rate_table``, ``cc_increase``,
+``cc_feedback_timing``, ``cc_coupled_limit``, ``cc_disable_timeout`` and
+``cc_param_writes`` compare Rc, Rt, alpha, ``UP``, the hold count, i and j of
+every path with these values as well as with the model. Each rate read is
+made at least 160 cycles before the next tick of its flow, so that it is
+decided.
 
 Agents
 ------
@@ -183,6 +185,9 @@ What is tested where
    * - Register reset values, ranges, refusals, reserved bits, byte
        strobes, unmapped and read-only addresses, address bits 1:0
      - ``cc_registers``
+   * - Flow state kept while disabled, tokens refilled over long idle
+       times and capped by ``BURST``
+     - ``cc_disabled_tokens``, ``cc_long_idle``, every test (end of test)
    * - ``FLOW_CONFIG``, ``FLOW_MAX_RATE`` and enable refused while enabled
        or ``BUSY``, or with M below K x ``RATE_MIN``
      - ``cc_registers``, ``cc_disable_queued``, ``cc_random_*``
@@ -234,9 +239,9 @@ Tests
        specification gives, and partial strobes that make a merged value
        legal or out of range. Every byte lane of every writable register is
        then written alone, each write judged on its merged value and read
-       back. Then checks the rules of enabled flows, M
-       below K x ``RATE_MIN`` for configuration and enable, and the
-       interrupt bits, their clearing and the ``irq`` level
+       back. Then checks the rules of enabled flows, M below K x
+       ``RATE_MIN`` for configuration and enable, and the interrupt bits,
+       their clearing and the ``irq`` level
    * - ``cc_reset``
      - Resets the engine while idle after programming it and reads every
        register back. Then resets it five more times, each with a doorbell
