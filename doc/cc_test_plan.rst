@@ -555,7 +555,13 @@ Known issues
   ``BYTE_SHIFT`` the width is not given, so only values that are out of
   range in any width are written.
 * A status event and a clearing write in the same cycle are not aimed at by
-  any test, so the rule that the bit stays set is not checked.
+  any test, so the rule that the bit stays set is not checked. The event
+  follows its cause by a latency that the ports do not show, so a sweep of
+  the write against the cause cannot tell a lost event from a shorter
+  latency.
+* The time counter's wrap at 2^32 and the counters' wrap modulo 2^32 are not
+  reached by any test.
+* ``db_tready`` is not checked to depend on the engine's state alone.
 * ``cc_latency`` keeps its doorbells 32 cycles away from the flow's own tick.
   The specification gives the latency for an idle engine and does not say
   whether a tick of the flow counts as activity.
