@@ -74,7 +74,6 @@ class frb_cc_tb_env;
   task pulse_reset(int low_cycles);
     assert_reset();
     release_reset(low_cycles);
-    reset_count++;
   endtask
 
   task start_up();

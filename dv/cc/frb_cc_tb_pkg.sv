@@ -15,7 +15,6 @@ package frb_cc_tb_pkg;
   // Engine time as the ports show it, kept by the port observer
   longint cycle_now = 0;
   longint last_progress = 0;
-  longint reset_count = 0;
 
   function automatic longint now();
     return cycle_now;

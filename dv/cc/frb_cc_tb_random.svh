@@ -281,8 +281,8 @@ class frb_cc_tb_tests extends frb_cc_tb_corner;
       foreach (active[i]) if (score.flow[active[i]].enabled) disable_flow(active[i]);
       foreach (active[i]) wait_not_busy(active[i], 20000);
     end
-    $display("[%0d] random: %0d storms, %0d disables, %0d refused writes, %0d doorbells near grants",
-             now(), storms, disables, refused_writes, near_grant_doorbells);
+    $display("[%0d] random: %0d storms, %0d disables, %0d refused writes, %0d doorbells near grants, %0d grants with a later doorbell inside the window D",
+             now(), storms, disables, refused_writes, near_grant_doorbells, score.window_choices);
     final_check();
   endtask
 

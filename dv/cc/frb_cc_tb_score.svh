@@ -29,7 +29,6 @@ class frb_cc_tb_flow;
   longint grants;
   longint last_grant_time;
   longint last_taken;
-  int window_choices;
 
   // Pacing: bytes granted on each path and the least prefix term seen
   longint path_bytes[PATHS];
@@ -116,13 +115,12 @@ class frb_cc_tb_score;
   longint last_time;
   longint grants_shown;
   longint grant_shown_at;
+  longint window_choices;
   int last_grant_flow;
   longint window_low;
   longint window_high;
   longint window_grants;
   longint path_window;
-  int doorbells_in_window;
-  longint doorbell_cycle[FLOWS];
   longint latency_worst;
   longint latency_samples;
   bit latency_armed[FLOWS];
@@ -207,7 +205,6 @@ class frb_cc_tb_score;
     longint bytes = longint'(data[DB_BYTES_LSB+:32]);
     frb_cc_tb_flow fl = flow[f];
     count_doorbells++;
-    doorbell_cycle[f] = t;
     if (bytes == 0 || !fl.enabled_in(t)) begin
       count_doorbell_drops++;
       return;
@@ -364,7 +361,7 @@ class frb_cc_tb_score;
                   "%s: no set of applied doorbells gives this LENGTH (MSS %0d, unsent %0d to %0d)",
                   what, fl.mss, fl.door_sum[low] - fl.granted, fl.door_sum[high] - fl.granted));
       if (found >= 0) begin
-        if (found < high && fl.door_cycle[high] > t - DB_WINDOW) fl.window_choices++;
+        if (found < high && fl.door_cycle[high] > t - DB_WINDOW) window_choices++;
         fl.applied_low = found;
       end
     end
