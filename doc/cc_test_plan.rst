@@ -282,7 +282,10 @@ Tests
    * - ``cc_coupled_limit``
      - K = 2, maximum 1,000, ``RATE_MIN`` 10, path 1 timed out while path 0
        climbs to the maximum, path 1 back at ``RATE_MIN`` above it, then a
-       cut of path 0, checked rate by rate at 12 ticks
+       cut of path 0, checked rate by rate at 12 ticks. Then a K = 4 flow
+       (maximum 2,000) and a K = 3 flow (maximum 1,500) with time-outs,
+       cuts and a LOSS, checked at 10 ticks each, so that the first path of
+       the limit rotates over every path
    * - ``cc_disable_timeout``
      - A TIMEOUT on path 2 of flow 3, then a disable and an enable before
        its tick (twice) and with the tick in between (once)

@@ -151,6 +151,8 @@ class frb_cc_tb_corner extends frb_cc_tb_directed;
     set_param(REG_HOLD_TICKS, 6);
     set_param(REG_RATE_INIT, 'hFFFFF);
     rates.tracked[3] = 1;
+    rates.tracked[9] = 1;
+    rates.tracked[10] = 1;
     start_flow(3, 2, 0, 1024, 1000);
     check_rates(3, "enable", 1);
     feedback(3, 1, 3);
@@ -158,6 +160,23 @@ class frb_cc_tb_corner extends frb_cc_tb_directed;
       ticks(3, 1);
       check_rates(3, $sformatf("tick %0d", i + 1), 1);
       if (i == 8) feedback(3, 0, 1);
+    end
+
+    // Three and four paths, so that the first path of the limit rotates
+    // over all of them
+    start_flow(9, 4, 0, 1024, 2000);
+    start_flow(10, 3, 0, 1024, 1500);
+    feedback(9, 1, 3);
+    feedback(9, 3, 1);
+    feedback(10, 2, 3);
+    for (int i = 0; i < 10; i++) begin
+      ticks(10, 1);
+      check_rates(9, $sformatf("K = 4, tick %0d", i + 1), 1);
+      check_rates(10, $sformatf("K = 3, tick %0d", i + 1), 1);
+      if (i == 6) begin
+        feedback(9, 0, 2);
+        feedback(10, 1, 1);
+      end
     end
     $display("[%0d] coupled limit: %0d ticks followed, %0d limited, %0d with negative headroom",
              now(), rates.ticks, rates.limited_ticks, rates.negative_ticks);
