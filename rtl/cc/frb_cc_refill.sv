@@ -29,11 +29,23 @@ module frb_cc_refill
   localparam int TOTAL_W = PRODUCT_W + 2;
   localparam int CAP_W = BURST_W + RATE_FRAC;
 
+  // The low bits of the elapsed time settle early in S1, so their product is
+  // formed there and S2 multiplies the high bits alone
+  localparam int LOW_W = 6;
+  localparam int HIGH_W = STAMP_W - LOW_W;
+  localparam int PART_W = RATE_W + LOW_W;
+
+  logic [PATHS-1:0][ RATE_W-1:0] rate_up_s1;
   logic [PATHS-1:0][STAMP_W-1:0] elapsed_s1;
-  logic [PATHS-1:0][STAMP_W-1:0] elapsed_s2_q;
+  logic [PATHS-1:0][ PART_W-1:0] part_s1;
+  logic [PATHS-1:0][ PART_W-1:0] part_s2_q;
+  logic [PATHS-1:0][ HIGH_W-1:0] elapsed_s2_q;
   logic [PATHS-1:0][ RATE_W-1:0] rate_s2_q;
   logic [PATHS-1:0][TOKEN_W-1:0] tokens_s2_q;
   logic [PATHS-1:0]              up_s2_q;
+  logic [PATHS-1:0]              over_s1;
+  logic [PATHS-1:0]              over_s2_q;
+  logic [PATHS-1:0]              over_s3_q;
   logic [PATHS-1:0][TOTAL_W-1:0] total_s2;
   logic [PATHS-1:0][TOTAL_W-1:0] total_s3_q;
   logic [PATHS-1:0]              up_s3_q;
@@ -45,39 +57,52 @@ module frb_cc_refill
 
   // Elapsed time since each path's stamp, modulo the stamp range. A down
   // path multiplies by a zero rate, so its tokens stay as stored.
+  assign cap = {burst, RATE_FRAC'(0)};
+
   for (genvar p = 0; p < PATHS; p++) begin : g_elapsed
+    assign rate_up_s1[p] = up_s1[p] ? rate_s1[p] : '0;
     assign elapsed_s1[p] = now_s1 - stamp_s1[p];
+    assign part_s1[p] = PART_W'(rate_up_s1[p]) * PART_W'(elapsed_s1[p][LOW_W-1:0]);
+  end
+
+  // The burst is a ceiling on a rising count and never lowers one. Tokens
+  // above a burst lowered while their flow was disabled keep their value,
+  // so their gain is dropped before the sum.
+  for (genvar p = 0; p < PATHS; p++) begin : g_over
+    assign over_s1[p] = $signed(tokens_s1[p]) > $signed(TOKEN_W'(cap));
   end
 
   always_ff @(posedge clk) begin
     if (enable_s1) begin
-      elapsed_s2_q <= elapsed_s1;
-      tokens_s2_q  <= tokens_s1;
-      up_s2_q      <= up_s1;
+      tokens_s2_q <= tokens_s1;
+      up_s2_q     <= up_s1;
+      over_s2_q   <= over_s1;
       for (int p = 0; p < PATHS; p++) begin
-        rate_s2_q[p] <= up_s1[p] ? rate_s1[p] : '0;
+        rate_s2_q[p]    <= over_s1[p] ? '0 : rate_up_s1[p];
+        part_s2_q[p]    <= over_s1[p] ? '0 : part_s1[p];
+        elapsed_s2_q[p] <= elapsed_s1[p][STAMP_W-1:LOW_W];
       end
     end
   end
 
   // Add rate times elapsed time to the tokens
   for (genvar p = 0; p < PATHS; p++) begin : g_total
-    assign total_s2[p] = TOTAL_W'($signed(tokens_s2_q[p])) +
-        TOTAL_W'(rate_s2_q[p]) * TOTAL_W'(elapsed_s2_q[p]);
+    assign total_s2[p] = TOTAL_W'($signed(tokens_s2_q[p])) + TOTAL_W'(part_s2_q[p]) +
+        ((TOTAL_W'(rate_s2_q[p]) * TOTAL_W'(elapsed_s2_q[p])) << LOW_W);
   end
 
   always_ff @(posedge clk) begin
     if (enable_s2) begin
       total_s3_q <= total_s2;
       up_s3_q    <= up_s2_q;
+      over_s3_q  <= over_s2_q;
     end
   end
 
-  // Clip at the burst
-  assign cap = {burst, RATE_FRAC'(0)};
-
+  // Clip at the burst. Only a disabled flow can hold tokens over the burst,
+  // and it is never granted, so the decision below ignores them.
   for (genvar p = 0; p < PATHS; p++) begin : g_cap
-    assign capped_s3[p] = $signed(total_s3_q[p]) >= $signed(TOTAL_W'(cap));
+    assign capped_s3[p] = !over_s3_q[p] && ($signed(total_s3_q[p]) >= $signed(TOTAL_W'(cap)));
     assign refilled_s3[p] = capped_s3[p] ? TOKEN_W'(cap) : total_s3_q[p][TOKEN_W-1:0];
   end
 
