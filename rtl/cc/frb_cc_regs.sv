@@ -461,9 +461,10 @@ module frb_cc_regs
     end
   end
 
-  // Disable at once
-  assign regs_sched_disable_valid = write_ok && (held_q.sel == SEL_FLOW_CONTROL);
-  assign regs_sched_disable_flow  = held_q.flow;
+  // Disable an enabled flow at once
+  assign regs_sched_disable_valid = write_ok && (held_q.sel == SEL_FLOW_CONTROL) &&
+      sched_enabled[held_q.flow];
+  assign regs_sched_disable_flow = held_q.flow;
 
   // Global parameters
   always_comb begin

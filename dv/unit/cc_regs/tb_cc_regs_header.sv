@@ -669,6 +669,8 @@ module tb_cc_regs_header;
     expect_equal("disables", disables, 1);
     expect_equal("disabled flow", disabled_flow, flow);
     expect_equal("enabled flows after the disable", sched_enabled, 0);
+    apb_write(frb_cc_h_flow_reg(FLOW_CONTROL, flow), 32'h0, 1'b0);
+    expect_equal("disables after a disable of a disabled flow", disables, 1);
 
     $display("frb_cc_regs.h: STATE_SELECT and the state reads");
     for (int draw = 0; draw < 8; draw++) begin
