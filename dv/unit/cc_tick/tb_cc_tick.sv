@@ -374,6 +374,11 @@ module tb_cc_tick;
     want_timeout += 2;
     want_loss += 1;
     expect_read(tau + FEEDBACK_T, 5, make_kinds(KIND_NONE, KIND_NONE, KIND_CNP, KIND_CNP));
+    n = tau + FEEDBACK_T + 30;
+    send_feedback(n, 5, 3, KIND_TIMEOUT);
+    clear_flags(n + 5, 5);
+    want_timeout += 1;
+    expect_read(tau + 2 * FEEDBACK_T, 5, '0);
 
     $display("a tick of a disabled flow reads and clears its flags");
     tau = next_tick(longint'(tick_time) + 20, 6, FEEDBACK_PERIOD);
@@ -422,6 +427,50 @@ module tb_cc_tick;
 
   string test_name = "feedback";
 
+  // Schedule across the 32-bit wrap of the time counter. The counter and the
+  // period counts are loaded close to the wrap with the assertions paused,
+  // because reaching it by counting would take 2^32 cycles.
+  task automatic check_wrap(input int period);
+    logic [TIME_W-1:0] start;
+    longint span = longint'(1) << period;
+    int wrap_errors = 0;
+    $display("checking the tick schedule across the time wrap for PERIOD %0d", period);
+    params.period = PERIOD_W'(period);
+    start = '1 - TIME_W'(3 * span);
+    $assertoff;
+    @(negedge clk);
+    u_tick.time_q = start;
+    for (int i = 0; i <= PERIOD_MAX - PERIOD_MIN; i++) begin
+      u_tick.mod3_q[i] = 2'((start >> (i + PERIOD_MIN)) % 3);
+    end
+    repeat (2) @(negedge clk);
+    $asserton;
+    for (longint k = 0; k < 6 * span; k++) begin
+      longint t = longint'(tick_time);
+      longint offset = t % span;
+      bit tick_expected = (offset % (span / FLOWS)) == 0;
+      checks++;
+      if (tick_pipe_valid !== tick_expected ||
+          (tick_expected && (int'(tick_pipe_flow) != int'(offset / (span / FLOWS)))) ||
+          (tick_expected && (int'(tick_pipe_rotation.period_mod3) != int'((t >> period) % 3))) ||
+          (tick_expected && (int'(tick_pipe_rotation.period_mod4) != int'((t >> period) % 4)))) begin
+        wrap_errors++;
+        if (wrap_errors < 5) begin
+          fail($sformatf(
+               "at %0d tick %b flow %0d rotation %0d/%0d",
+               t,
+               tick_pipe_valid,
+               tick_pipe_flow,
+               tick_pipe_rotation.period_mod3,
+               tick_pipe_rotation.period_mod4
+               ));
+        end
+      end
+      @(negedge clk);
+    end
+    expect_int("time after the wrap", longint'(tick_time), 3 * span + 1);
+  endtask
+
   initial begin
     void'($value$plusargs("test=%s", test_name));
     params = '0;
@@ -437,6 +486,10 @@ module tb_cc_tick;
       end
       "feedback": check_feedback();
       "reset": check_reset();
+      "wrap": begin
+        check_wrap(10);
+        check_wrap(15);
+      end
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     repeat (4) @(negedge clk);
