@@ -10,6 +10,8 @@ RTL_F := rtl/frb_rtl.f
 SIM_F := rtl/frb_sim.f
 REDUCE_F := rtl/frb_reduce.f
 REDUCE_SIM_F := rtl/frb_reduce_sim.f
+CC_F := rtl/frb_cc.f
+CC_SIM_F := rtl/frb_cc_sim.f
 LAYOUT_SETS := 64
 TEST_LISTS := $(wildcard dv/*/tests.txt dv/unit/*/tests.txt)
 FORMAL_PROOFS := $(wildcard formal/*.sby)
@@ -29,7 +31,7 @@ include tools/flow.mk
 
 RUN_TESTS := dv/run_tests.sh --out $(BUILD)/test --jobs $(JOBS)
 
-.PHONY: all lint lint-lists test test-verilator elab synth synth-cache synth-reduce gls gls-reduce mutants coverage model clean tools-check tool-versions formal formal-proof
+.PHONY: all lint lint-lists test test-verilator elab synth synth-cache synth-reduce synth-cc gls gls-reduce mutants coverage model clean tools-check tool-versions formal formal-proof
 
 all: lint test elab
 
@@ -47,7 +49,13 @@ lint-lists:
 	@for f in $(wildcard rtl/reduce/chk/*.sv); do \
 	  grep -qx "$$f" $(REDUCE_SIM_F) || { echo "$$f is missing from $(REDUCE_SIM_F)"; exit 1; }; \
 	done
-	@for f in $$(grep -v '^-' $(RTL_F) $(SIM_F) $(REDUCE_F) $(REDUCE_SIM_F) | cut -d: -f2); do \
+	@for f in rtl/cc/*.sv; do \
+	  grep -qx "$$f" $(CC_F) || { echo "$$f is missing from $(CC_F)"; exit 1; }; \
+	done
+	@for f in $(wildcard rtl/cc/chk/*.sv); do \
+	  grep -qx "$$f" $(CC_SIM_F) || { echo "$$f is missing from $(CC_SIM_F)"; exit 1; }; \
+	done
+	@for f in $$(grep -v '^-' $(RTL_F) $(SIM_F) $(REDUCE_F) $(REDUCE_SIM_F) $(CC_F) $(CC_SIM_F) | cut -d: -f2); do \
 	  [ -f "$$f" ] || { echo "$$f is listed but missing"; exit 1; }; \
 	done
 	@for f in $(wildcard rtl/sim/*.sv); do \
@@ -73,6 +81,10 @@ lint: lint-lists
 	verilator --lint-only -Wall lint/verilator.vlt --top-module frb_reduce -f $(REDUCE_SIM_F)
 	@echo "lint: slang, reduction engine"
 	slang --quiet -Wextra -Wundriven-port -Werror --top frb_reduce -f $(REDUCE_SIM_F)
+	@echo "lint: Verilator, congestion-control engine"
+	verilator --lint-only -Wall lint/verilator.vlt --top-module frb_cc -f $(CC_SIM_F)
+	@echo "lint: slang, congestion-control engine"
+	slang --quiet -Wextra -Wundriven-port -Werror --top frb_cc -f $(CC_SIM_F)
 	@echo "lint passed"
 
 test:
@@ -85,9 +97,10 @@ elab:
 	$(ELAB_CMD) -f $(RTL_F)
 	$(ELAB_CMD) -G SETS=$(LAYOUT_SETS) -f $(RTL_F)
 	$(ELAB_REDUCE_CMD) -f $(REDUCE_F)
+	$(ELAB_CC_CMD) -f $(CC_F)
 	@echo "elab passed"
 
-synth: synth-cache synth-reduce
+synth: synth-cache synth-reduce synth-cc
 
 synth-cache:
 	@mkdir -p $(BUILD)/synth
@@ -96,6 +109,10 @@ synth-cache:
 synth-reduce:
 	@mkdir -p $(BUILD)/synth/reduce
 	$(SYNTH_BLOCK_CMD) $(BUILD)/synth/reduce $(REDUCE_F) syn/frb_engine.sdc frb_reduce 5000 2>&1 | tee $(BUILD)/synth/reduce/synth.log
+
+synth-cc:
+	@mkdir -p $(BUILD)/synth/cc
+	$(SYNTH_BLOCK_CMD) $(BUILD)/synth/cc $(CC_F) syn/frb_engine.sdc frb_cc 6000 2>&1 | tee $(BUILD)/synth/cc/synth.log
 
 # Synthesize again when the netlist is missing or older than an input
 $(NETLIST): $(SYNTH_SOURCES)

@@ -15,6 +15,7 @@ WAIVERS = "dv/coverage_waivers.txt"
 BLOCKS = [
     ("cache", "rtl", "rtl/chk", "doc/test_plan.rst"),
     ("reduction engine", "rtl/reduce", "rtl/reduce/chk", "doc/reduce_test_plan.rst"),
+    ("congestion-control engine", "rtl/cc", "rtl/cc/chk", "doc/cc_test_plan.rst"),
 ]
 CHECKERS = [block[2] for block in BLOCKS]
 POINT_NAME = re.compile(r"c_\w+$")
