@@ -254,9 +254,12 @@ Tests
    * - ``cc_errors``
      - Doorbells of zero bytes and for disabled flows, a doorbell that
        overflows the unsent bytes by one byte and one that fills them to
-       2^32 - 1, feedback for a disabled flow, a path at or above K and kind
-       0, ``PATH_DOWN``, and doorbells and feedback in every cycle across
-       an enable and a disable
+       2^32 - 1, overflow drops back to back with drops at the intake,
+       feedback for a disabled flow, a path at or above K and kind 0,
+       ``PATH_DOWN``, a doorbell drop and a feedback drop up to four cycles
+       apart, a doorbell drop against a clearing write of ``IRQ_STATUS``
+       completing 0 to 12 cycles later, and doorbells and feedback in every
+       cycle across an enable and a disable
    * - ``cc_rate_table``
      - CNP, LOSS, TIMEOUT and no feedback on the four paths of a DCQCN flow,
        a second cut, LOSS over CNP, a TIMEOUT on a path that is down, the
@@ -582,6 +585,14 @@ was hit, and every test that this plan aimed at a point hit it. Because
 every test starts its first register access in cycle 0, most tests also hit
 ``c_apb_first_cycle``.
 
+The checkers declare seven more points, which this plan does not aim at. In
+the same run ``c_enable_of_enabled_refused`` was hit by ``cc_registers`` and
+``cc_disable_queued``, ``c_grant_in_disable_window`` by ``cc_random_1`` to
+``_3``, ``c_param_write_during_tick`` by ``cc_param_writes`` and
+``cc_random_*``, ``c_tick_flow_63`` and ``c_tick_period_wrap`` by most
+tests, and ``c_irq_set_and_clear`` and ``c_two_drops_one_cycle`` by
+``cc_errors``.
+
 Known issues
 ============
 
@@ -592,11 +603,12 @@ Known issues
   registers). For ``PERIOD``, ``ALPHA_SHIFT``, ``RECOVERY_STEPS`` and
   ``BYTE_SHIFT`` the width is not given, so only values that are out of
   range in any width are written.
-* A status event and a clearing write in the same cycle are not aimed at by
-  any test, so the rule that the bit stays set is not checked. The event
-  follows its cause by a latency that the ports do not show, so a sweep of
-  the write against the cause cannot tell a lost event from a shorter
-  latency.
+* ``cc_errors`` sweeps a clearing write of ``IRQ_STATUS`` against a
+  doorbell drop and requires the bit to read set up to some offset and
+  clear after it. The event follows its cause by a latency that the ports
+  do not show, so the sweep cannot tell an event lost in the meeting cycle
+  from a latency one cycle shorter. In the last run the bit stayed set for
+  writes completing up to one cycle after the doorbell was taken.
 * The time counter's wrap at 2^32 and the counters' wrap modulo 2^32 are not
   reached by any test.
 * ``db_tready`` is not checked to depend on the engine's state alone.

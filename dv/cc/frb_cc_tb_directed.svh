@@ -589,6 +589,13 @@ class frb_cc_tb_directed extends frb_cc_tb_env;
     cycles(20);
     read_expect(REG_STATE_UNSENT, 32'hFFFF_FFFF, '1, "unsent after a one-byte overflow");
     read_expect(REG_CNT_DOORBELL_DROPS, 5, '1, "two overflow drops");
+
+    // Overflow drops in the pipeline beside drops at the intake
+    for (int i = 0; i < 12; i++) doorbell(i % 2 ? 2 : 4, i + 1);
+    wait_streams_idle();
+    cycles(120);
+    read_expect(REG_CNT_DOORBELL_DROPS, 17, '1, "overflow and intake drops back to back");
+    read_expect(REG_STATE_UNSENT, 32'hFFFF_FFFF, '1, "unsent still at its top");
     disable_flow(4);
     wait_not_busy(4);
     write_expect(REG_IRQ_STATUS, 7, 0, "clear IRQ_STATUS");
@@ -619,6 +626,51 @@ class frb_cc_tb_directed extends frb_cc_tb_env;
     wait_tick(1);
     wait_tick(1);
     read_expect(flow_reg(1, REG_FLOW_STATUS), 32'h0000_0301, '1, "path 0 of flow 1 back");
+
+    // A doorbell drop and a feedback drop up to four cycles apart, then one
+    // doorbell drop against a clearing write completing 0 to 12 cycles
+    // later. The
+    // drop's event follows it by a latency that the ports do not show, so
+    // the bit must read set up to some offset and clear after it.
+    begin
+      logic [31:0] status;
+      bit set_seen[13];
+      int last_set = -1;
+      longint x;
+      for (int k = -4; k <= 4; k++) begin
+        x = now() + 20;
+        doorbell(2, 10, x);
+        feedback(2, 0, 1, x + k);
+        wait_streams_idle();
+        cycles(30);
+        read_expect(REG_IRQ_STATUS, 3, '1, "both drop bits after drops close together");
+        write_expect(REG_IRQ_STATUS, 3, 0, "clear both drop bits");
+      end
+      for (int d = 0; d <= 12; d++) begin
+        bit slverr, done;
+        logic [31:0] unused;
+        longint setup;
+        x = now() + 20;
+        doorbell(2, 10, x);
+        wait_until(x + d - 1);
+        apb.transfer(1, REG_IRQ_STATUS, 32'h1, 4'hf, unused, slverr, done, setup);
+        expect_true(setup + 1 == x + d, $sformatf("clearing write completed in cycle %0d, meant %0d",
+                                                  setup + 1, x + d));
+        cycles(30);
+        read_value(REG_IRQ_STATUS, status);
+        set_seen[d] = status[0];
+        if (status[0]) last_set = d;
+        write_expect(REG_IRQ_STATUS, 1, 0, "clear DOORBELL_DROP");
+      end
+      for (int d = 0; d <= 12; d++)
+        expect_true(set_seen[d] == (d <= last_set), $sformatf(
+                    "DOORBELL_DROP after a clear %0d cycles after the doorbell reads %b, but %0d cycles left it set",
+                    d, set_seen[d], last_set));
+      expect_true(last_set >= 0 && last_set < 12, $sformatf(
+                  "DOORBELL_DROP set up to a clear %0d cycles after the doorbell", last_set));
+      $display("[%0d] DOORBELL_DROP survives a clear completing up to %0d cycles after its doorbell",
+               now(), last_set);
+    end
 
     // Doorbells and feedback in every cycle across an enable and a disable
     $display("[%0d] streams across enable and disable", now());
