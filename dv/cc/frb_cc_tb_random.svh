@@ -263,10 +263,11 @@ class frb_cc_tb_tests extends frb_cc_tb_corner;
           doorbell(pick_active(), $urandom_range(5000, 1));
           feedback(pick_active(), 0, $urandom_range(3, 1));
         end
-        sink.mode = 1;
-        cycles($urandom_range(40, 4));
+        sink.stall = 1;
+        cycles($urandom_range(60, 20));
         $display("[%0d] reset under traffic, %0d bytes ungranted", now(), score.bytes_left());
         assert_reset();
+        sink.stall = 0;
         doorbell(active[0], 100, 0);
         release_reset($urandom_range(5, 1));
         read_expect(REG_ID, ID_VALUE, '1, "ID read in cycle 0");
