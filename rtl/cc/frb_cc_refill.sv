@@ -43,9 +43,6 @@ module frb_cc_refill
   logic [PATHS-1:0][ RATE_W-1:0] rate_s2_q;
   logic [PATHS-1:0][TOKEN_W-1:0] tokens_s2_q;
   logic [PATHS-1:0]              up_s2_q;
-  logic [PATHS-1:0]              over_s1;
-  logic [PATHS-1:0]              over_s2_q;
-  logic [PATHS-1:0]              over_s3_q;
   logic [PATHS-1:0][TOTAL_W-1:0] total_s2;
   logic [PATHS-1:0][TOTAL_W-1:0] total_s3_q;
   logic [PATHS-1:0]              up_s3_q;
@@ -65,21 +62,13 @@ module frb_cc_refill
     assign part_s1[p] = PART_W'(rate_up_s1[p]) * PART_W'(elapsed_s1[p][LOW_W-1:0]);
   end
 
-  // The burst is a ceiling on a rising count and never lowers one. Tokens
-  // above a burst lowered while their flow was disabled keep their value,
-  // so their gain is dropped before the sum.
-  for (genvar p = 0; p < PATHS; p++) begin : g_over
-    assign over_s1[p] = $signed(tokens_s1[p]) > $signed(TOKEN_W'(cap));
-  end
-
   always_ff @(posedge clk) begin
     if (enable_s1) begin
       tokens_s2_q <= tokens_s1;
       up_s2_q     <= up_s1;
-      over_s2_q   <= over_s1;
+      rate_s2_q   <= rate_up_s1;
+      part_s2_q   <= part_s1;
       for (int p = 0; p < PATHS; p++) begin
-        rate_s2_q[p]    <= over_s1[p] ? '0 : rate_up_s1[p];
-        part_s2_q[p]    <= over_s1[p] ? '0 : part_s1[p];
         elapsed_s2_q[p] <= elapsed_s1[p][STAMP_W-1:LOW_W];
       end
     end
@@ -95,14 +84,12 @@ module frb_cc_refill
     if (enable_s2) begin
       total_s3_q <= total_s2;
       up_s3_q    <= up_s2_q;
-      over_s3_q  <= over_s2_q;
     end
   end
 
-  // Clip at the burst. Only a disabled flow can hold tokens over the burst,
-  // and it is never granted, so the decision below ignores them.
+  // Clip at the burst
   for (genvar p = 0; p < PATHS; p++) begin : g_cap
-    assign capped_s3[p] = !over_s3_q[p] && ($signed(total_s3_q[p]) >= $signed(TOTAL_W'(cap)));
+    assign capped_s3[p] = $signed(total_s3_q[p]) >= $signed(TOTAL_W'(cap));
     assign refilled_s3[p] = capped_s3[p] ? TOKEN_W'(cap) : total_s3_q[p][TOKEN_W-1:0];
   end
 

@@ -29,8 +29,6 @@ module frb_cc_refill_chk
   longint sum_s3_q[PATHS];
   logic [PATHS-1:0] up_s2_q;
   logic [PATHS-1:0] up_s3_q;
-  logic [BURST_W-1:0] burst_s2_q;
-  logic [BURST_W-1:0] burst_s3_q;
   logic [PATHS-1:0][TOKEN_W-1:0] tokens_s2_q;
   logic [PATHS-1:0][TOKEN_W-1:0] tokens_s3_q;
   logic [PATHS-1:0] refill_right;
@@ -47,32 +45,24 @@ module frb_cc_refill_chk
 
   always_ff @(posedge clk) begin
     if (enable_s1) begin
-      burst_s2_q  <= burst;
       sum_s2_q    <= sum_s1;
       up_s2_q     <= up_s1;
       tokens_s2_q <= tokens_s1;
     end
     if (enable_s2) begin
-      burst_s3_q  <= burst_s2_q;
       sum_s3_q    <= sum_s2_q;
       up_s3_q     <= up_s2_q;
       tokens_s3_q <= tokens_s2_q;
     end
   end
 
-  // Up paths take the sum clipped at the burst, which never lowers tokens
-  // already above it, and down paths keep their tokens. The burst of the
-  // pass's first stage decides whether the tokens were above it.
+  // Up paths take the sum clipped at the burst, down paths keep their tokens
   always_comb begin
     longint cap;
-    longint cap_first;
-    longint stored;
     longint expected;
     cap = longint'(burst) * 4096;
-    cap_first = longint'(burst_s3_q) * 4096;
     for (int p = 0; p < PATHS; p++) begin
-      stored = longint'($signed(tokens_s3_q[p]));
-      expected = !up_s3_q[p] ? stored : (stored > cap_first) ? stored :
+      expected = !up_s3_q[p] ? longint'($signed(tokens_s3_q[p])) :
           (sum_s3_q[p] > cap) ? cap : sum_s3_q[p];
       refill_right[p] = longint'($signed(refilled_s3[p])) == expected;
       take_right[p] = longint'($signed(tokens_new_s3[p])) ==
