@@ -69,6 +69,8 @@ module frb_cc_pipe
 
   // Issue
   logic                              tick_take;
+  logic                              age_take;
+  logic                              age_due;
   logic                              access_take;
   logic                              own_slot;
   logic                              tick_running;
@@ -172,6 +174,9 @@ module frb_cc_pipe
   // S5 and S6
   logic                              grant_s5_q;
   logic                              grant_s6_q;
+  logic                              pace_s4;
+  logic                              pace_s5_q;
+  logic                              pace_s6_q;
   logic     [PATH_W-1:0]             best_s5_q;
   logic     [PATH_W-1:0]             best_s6_q;
   logic     [TOKEN_W-1:0]            tokens_s5_q;
@@ -236,6 +241,10 @@ module frb_cc_pipe
 
   assign init_done = init_row_q[FLOW_W];
 
+  // A disabled flow gets no tick, so its stamps would age past their range.
+  // Refresh them at its tick once in 2^PERIOD_MAX cycles, half the range.
+  assign age_due = (tick_time[PERIOD_MAX-1:0] >> regs_params.period) == '0;
+
   // Take one event in S0
   frb_cc_pipe_issue u_issue (
       .clk                     (clk),
@@ -243,6 +252,7 @@ module frb_cc_pipe
       .init_done               (init_done),
       .tick_pipe_valid         (tick_pipe_valid),
       .tick_pipe_flow          (tick_pipe_flow),
+      .tick_refresh            (age_due),
       .sched_enabled           (sched_enabled),
       .tick_lock_valid         (tick_lock_valid),
       .tick_lock_flow          (tick_lock_flow),
@@ -258,6 +268,7 @@ module frb_cc_pipe
       .grant_pipe_credit       (grant_pipe_credit),
       .tick_paths              (tick_paths_q),
       .tick_take               (tick_take),
+      .age_take                (age_take),
       .access_take             (access_take),
       .pipe_doorbell_ready     (pipe_doorbell_ready),
       .pipe_sched_attempt_ready(pipe_sched_attempt_ready),
@@ -478,7 +489,7 @@ module frb_cc_pipe
 
   always_ff @(posedge clk) begin
     if (valid_q[3]) begin
-      best_s4_q     <= best_s3;
+      best_s4_q     <= (ctl_q[3].kind == PASS_AGE) ? lane_s3_q : best_s3;
       length_s4_q   <= length_s3_q;
       unsent_s4_q   <= unsent_s3_q;
       sequence_s4_q <= sequence_s3_q;
@@ -529,16 +540,24 @@ module frb_cc_pipe
   assign bytes_sum_s4 = {1'b0, bytes_s4_q} + (BYTES_W + 1)'(length_s4_q);
   assign bytes_new_s4 = bytes_sum_s4[BYTES_W] ? BYTES_MAX : bytes_sum_s4[BYTES_W-1:0];
 
+  // Write the chosen path's tokens back after a grant, and each up path's
+  // after an age refresh
+  assign pace_s4 = grant_s4_q || ((ctl_q[4].kind == PASS_AGE) && up_s4_q[best_s4_q]);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       grant_s5_q <= 1'b0;
       grant_s6_q <= 1'b0;
+      pace_s5_q  <= 1'b0;
+      pace_s6_q  <= 1'b0;
     end else begin
       if (valid_q[4]) begin
         grant_s5_q <= grant_s4_q;
+        pace_s5_q  <= pace_s4;
       end
       if (valid_q[5]) begin
         grant_s6_q <= grant_s5_q;
+        pace_s6_q  <= pace_s5_q;
       end
     end
   end
@@ -593,7 +612,7 @@ module frb_cc_pipe
       head_wdata.settings.mss      = CONFIG_MSS_RESET;
       head_wdata.settings.max_rate = MAX_RATE_RESET;
       head_wmask                   = '1;
-    end else if (valid_q[WRITE_STAGE] && grant_s6_q) begin
+    end else if (valid_q[WRITE_STAGE] && pace_s6_q) begin
       head_we                           = 1'b1;
       head_wdata.path[best_s6_q].tokens = tokens_s6_q;
       head_wdata.path[best_s6_q].stamp  = write_time_s6;
@@ -715,7 +734,9 @@ module frb_cc_pipe
 
   // Hold the flow from the cycle after its event is taken until its pass
   // or operation ends
-  assign ends_s6 = decides_stage[WRITE_STAGE] || access_stage[WRITE_STAGE] || enable_done_s6;
+  assign ends_s6 = decides_stage[WRITE_STAGE] || access_stage[WRITE_STAGE] || enable_done_s6 ||
+      (valid_q[WRITE_STAGE] && (ctl_q[WRITE_STAGE].kind == PASS_AGE) &&
+       (ctl_q[WRITE_STAGE].sub == PATH_W'(PATHS - 1)));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -9,6 +9,7 @@ module frb_cc_pipe_issue
     input  logic                 init_done,
     input  logic                 tick_pipe_valid,
     input  logic [ FLOW_W-1:0]   tick_pipe_flow,
+    input  logic                 tick_refresh,
     input  logic [  FLOWS-1:0]   sched_enabled,
     input  logic                 tick_lock_valid,
     input  logic [ FLOW_W-1:0]   tick_lock_flow,
@@ -24,6 +25,7 @@ module frb_cc_pipe_issue
     input  logic                 grant_pipe_credit,
     input  logic [PATHS_W-1:0]   tick_paths,
     output logic                 tick_take,
+    output logic                 age_take,
     output logic                 access_take,
     output logic                 pipe_doorbell_ready,
     output logic                 pipe_sched_attempt_ready,
@@ -50,6 +52,7 @@ module frb_cc_pipe_issue
   localparam int LOCK_W = $clog2(TICK_LEAD + 2);
 
   logic                 tick_running_q;
+  logic                 tick_age_q;
   logic [COUNT_W-1:0]   tick_count_q;
   logic [ FLOW_W-1:0]   tick_flow_q;
   logic                 enable_running_q;
@@ -79,20 +82,30 @@ module frb_cc_pipe_issue
   // Take the tick of an enabled flow in its own cycle
   assign tick_take = tick_pipe_valid && sched_enabled[tick_pipe_flow];
 
+  // Take the tick of a disabled flow that is due for an age refresh in its
+  // cycle too, unless an enable of the flow holds it
+  assign age_take = tick_pipe_valid && tick_refresh && !sched_enabled[tick_pipe_flow] &&
+      !active[tick_pipe_flow];
+
   // Mark the slots that a running tick or enable owns, which are a tick's
   // paths one a cycle, its refresh pass and an enable's four paths
   assign refresh_count = COUNT_W'(tick_paths) + COUNT_W'(REFRESH_GAP);
-  assign tick_own = tick_running_q && ((tick_count_q == COUNT_W'(1)) ||
+  assign tick_own = tick_running_q && (tick_age_q || (tick_count_q == COUNT_W'(1)) ||
       ((tick_count_q == COUNT_W'(2)) && (tick_paths > PATHS_W'(2))) ||
       ((tick_count_q == COUNT_W'(3)) && (tick_paths > PATHS_W'(3))) ||
       (tick_count_q == refresh_count));
 
   always_comb begin
     own_slot = tick_own || enable_running_q;
-    own_ctl  = '{kind: PASS_TICK, flow: tick_flow_q, sub: tick_count_q[PATH_W-1:0], reserved: 1'b0};
+    own_ctl  = '{
+        kind: tick_age_q ? PASS_AGE : PASS_TICK,
+        flow: tick_flow_q,
+        sub: tick_count_q[PATH_W-1:0],
+        reserved: 1'b0
+    };
     if (enable_running_q) begin
       own_ctl = '{kind: PASS_ENABLE, flow: enable_flow_q, sub: enable_count_q, reserved: 1'b0};
-    end else if (tick_count_q == refresh_count) begin
+    end else if (!tick_age_q && (tick_count_q == refresh_count)) begin
       own_ctl = '{
           kind: PASS_REFRESH,
           flow: tick_flow_q,
@@ -102,7 +115,7 @@ module frb_cc_pipe_issue
     end
   end
 
-  assign tick_running = tick_running_q;
+  assign tick_running = tick_running_q && !tick_age_q;
 
   // Count the cycles since the tick lock rose. The lock lasts TICK_LEAD + 1
   // cycles, so the count needs no ceiling.
@@ -121,20 +134,21 @@ module frb_cc_pipe_issue
   // pass, and a lock that rose at most LOCK_AGE_MAX cycles ago announces a
   // tick after the enable's last slot.
   assign enable_room = !enable_running_q &&
-      (!tick_running_q || ((tick_count_q >= COUNT_W'(2)) &&
+      (!tick_running_q || (!tick_age_q && (tick_count_q >= COUNT_W'(2)) &&
                            (tick_count_q >= COUNT_W'(tick_paths)) &&
                            (tick_count_q + COUNT_W'(PATHS) <= refresh_count))) &&
       (!tick_lock_valid || (lock_age_q <= LOCK_W'(LOCK_AGE_MAX)));
 
   // Register accesses wait for the clearing after reset
-  assign access_take = regs_pipe_access_valid && init_done && !tick_take && !own_slot &&
-      !access_open && flow_free(access_flow, active, tick_lock_valid, tick_lock_flow) &&
+  assign access_take = regs_pipe_access_valid && init_done && !tick_take && !age_take &&
+      !own_slot && !access_open &&
+      flow_free(access_flow, active, tick_lock_valid, tick_lock_flow) &&
       (!access_enable || enable_room);
 
   // Doorbells and grant attempts take turns. A doorbell whose flow was held
   // in the last cycle gives up its turn, so that the attempt's ready comes
   // from flops and not from the interlock lookup of the doorbell's flow.
-  assign slot_free = init_done && !tick_take && !own_slot && !access_take;
+  assign slot_free = init_done && !tick_take && !age_take && !own_slot && !access_take;
   assign doorbell_free = flow_free(doorbell_flow, active, tick_lock_valid, tick_lock_flow);
   assign doorbell_turn = turn_doorbell_q && !doorbell_held_q;
   assign pipe_doorbell_ready = slot_free && doorbell_free &&
@@ -176,6 +190,8 @@ module frb_cc_pipe_issue
     ctl_s0  = '{kind: PASS_TICK, flow: tick_pipe_flow, sub: '0, reserved: 1'b0};
     if (tick_take) begin
       ctl_s0 = '{kind: PASS_TICK, flow: tick_pipe_flow, sub: '0, reserved: 1'b0};
+    end else if (age_take) begin
+      ctl_s0 = '{kind: PASS_AGE, flow: tick_pipe_flow, sub: '0, reserved: 1'b0};
     end else if (own_slot) begin
       ctl_s0 = own_ctl;
     end else if (access_take) begin
@@ -205,7 +221,7 @@ module frb_cc_pipe_issue
   always_comb begin
     take_flows = '0;
     for (int f = 0; f < FLOWS; f++) begin
-      if ((tick_take && (tick_pipe_flow == FLOW_W'(f))) ||
+      if (((tick_take || age_take) && (tick_pipe_flow == FLOW_W'(f))) ||
           (own_slot && (own_ctl.flow == FLOW_W'(f))) ||
           (access_take && (access_flow == FLOW_W'(f))) ||
           (doorbell_take && (doorbell_flow == FLOW_W'(f))) ||
@@ -215,19 +231,23 @@ module frb_cc_pipe_issue
     end
   end
 
-  // Step the tick's slots from its head to its refresh pass
+  // Step the tick's slots from its head to its refresh pass, or an age
+  // refresh's slots over the four paths
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tick_running_q <= 1'b0;
+      tick_age_q     <= 1'b0;
       tick_count_q   <= '0;
       tick_flow_q    <= '0;
-    end else if (tick_take) begin
+    end else if (tick_take || age_take) begin
       tick_running_q <= 1'b1;
+      tick_age_q     <= age_take;
       tick_count_q   <= COUNT_W'(1);
       tick_flow_q    <= tick_pipe_flow;
     end else if (tick_running_q) begin
       tick_count_q <= tick_count_q + 1'b1;
-      if (tick_count_q == refresh_count) begin
+      if (tick_age_q ? (tick_count_q == COUNT_W'(PATHS - 1)) :
+                       (tick_count_q == refresh_count)) begin
         tick_running_q <= 1'b0;
       end
     end

@@ -21,7 +21,8 @@ package frb_cc_pipe_pkg;
     PASS_REFRESH,
     PASS_TICK,
     PASS_ENABLE,
-    PASS_ACCESS
+    PASS_ACCESS,
+    PASS_AGE
   } pass_e;
 
   // What every stage knows of its pass

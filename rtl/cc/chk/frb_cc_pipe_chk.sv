@@ -11,6 +11,9 @@ module frb_cc_pipe_chk
     input logic                                rst_n,
     input logic                                take_s0,
     input logic                                tick_take,
+    input logic                                age_take,
+    input logic                                age_due,
+    input logic                                take_age,
     input logic                                own_slot,
     input logic         [FLOW_W-1:0]           take_flow,
     input logic         [FLOWS-1:0]            take_flows,
@@ -43,6 +46,7 @@ module frb_cc_pipe_chk
     input logic                                update_any_up,
     input logic                                pipe_rate_valid,
     input logic         [STAGES:1]             stage_rate,
+    input logic         [STAGES:1]             stage_owned,
     input logic                                rate_pipe_valid,
     input logic                                pipe_regs_overflow_drop,
     input logic         [PATHS_W-1:0]          paths_s1,
@@ -112,7 +116,7 @@ module frb_cc_pipe_chk
   // A slot owned by a tick or enable meets only that operation's own passes
   a_own_slot_op :
   assert property (@(posedge clk) disable iff (!rst_n)
-      take_s0 && own_slot && !tick_take |-> ((flow_in_stage & ~stage_rate) == '0));
+      take_s0 && own_slot && !tick_take |-> ((flow_in_stage & ~stage_owned) == '0));
 
   a_interlock_active :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -120,7 +124,8 @@ module frb_cc_pipe_chk
 
   a_interlock_lock :
   assert property (@(posedge clk) disable iff (!rst_n)
-      take_s0 && !own_slot && !tick_take |-> !(tick_lock_valid && (tick_lock_flow == take_flow)));
+      take_s0 && !own_slot && !tick_take && !age_take |->
+      !(tick_lock_valid && (tick_lock_flow == take_flow)));
 
   a_take_flows :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -134,6 +139,11 @@ module frb_cc_pipe_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       tick_pipe_valid && sched_enabled[tick_pipe_flow] |->
       take_s0 && take_tick && (take_flow == tick_pipe_flow) && !own_slot);
+
+  a_age_taken :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tick_pipe_valid && age_due && !sched_enabled[tick_pipe_flow] && !active_q[tick_pipe_flow] |->
+      take_s0 && take_age && (take_flow == tick_pipe_flow) && !own_slot);
 
   a_tick_active :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -250,6 +260,9 @@ bind frb_cc_pipe frb_cc_pipe_chk u_pipe_chk (
     .rst_n                   (rst_n),
     .take_s0                 (take_s0),
     .tick_take               (tick_take),
+    .age_take                (age_take),
+    .age_due                 (age_due),
+    .take_age                (ctl_s0.kind == PASS_AGE),
     .own_slot                (own_slot),
     .take_flow               (ctl_s0.flow),
     .take_flows              (take_flows),
@@ -288,6 +301,12 @@ bind frb_cc_pipe frb_cc_pipe_chk u_pipe_chk (
                                ctl_q[3].kind inside {PASS_TICK, PASS_ENABLE},
                                ctl_q[2].kind inside {PASS_TICK, PASS_ENABLE},
                                ctl_q[1].kind inside {PASS_TICK, PASS_ENABLE}}),
+    .stage_owned             ({ctl_q[6].kind inside {PASS_TICK, PASS_ENABLE, PASS_AGE},
+                               ctl_q[5].kind inside {PASS_TICK, PASS_ENABLE, PASS_AGE},
+                               ctl_q[4].kind inside {PASS_TICK, PASS_ENABLE, PASS_AGE},
+                               ctl_q[3].kind inside {PASS_TICK, PASS_ENABLE, PASS_AGE},
+                               ctl_q[2].kind inside {PASS_TICK, PASS_ENABLE, PASS_AGE},
+                               ctl_q[1].kind inside {PASS_TICK, PASS_ENABLE, PASS_AGE}}),
     .rate_pipe_valid         (rate_pipe_valid),
     .pipe_regs_overflow_drop (pipe_regs_overflow_drop),
     .paths_s1                (head_rd.settings.paths),

@@ -11,6 +11,7 @@ module frb_cc_pipe_issue_chk
     input logic               clk,
     input logic               rst_n,
     input logic               tick_take,
+    input logic               age_take,
     input logic               tick_running_q,
     input logic [COUNT_W-1:0] tick_count_q,
     input logic [COUNT_W-1:0] refresh_count,
@@ -29,13 +30,15 @@ module frb_cc_pipe_issue_chk
 
   // A tick finds no running tick, and owned slots never overlap
   a_tick_alone :
-  assert property (@(posedge clk) disable iff (!rst_n) tick_take |-> !tick_running_q);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tick_take || age_take |-> !tick_running_q && !(tick_take && age_take));
 
   a_own_single :
   assert property (@(posedge clk) disable iff (!rst_n) !(tick_own && enable_running_q));
 
   a_enable_clear_of_tick :
-  assert property (@(posedge clk) disable iff (!rst_n) enable_running_q |-> !tick_take);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      enable_running_q |-> !tick_take && !age_take);
 
   a_refresh_reached :
   assert property (@(posedge clk) disable iff (!rst_n)
