@@ -33,6 +33,7 @@ module frb_cc_refill_chk
   logic [PATHS-1:0][TOKEN_W-1:0] tokens_s3_q;
   logic [PATHS-1:0] refill_right;
   logic [PATHS-1:0] take_right;
+  logic [PATHS-1:0] nonnegative_s3;
 
   // Sum the tokens and the full product without any clipping
   always_comb begin
@@ -77,6 +78,15 @@ module frb_cc_refill_chk
   a_take :
   assert property (@(posedge clk) disable iff (!rst_n)
       enable_s1 ##1 enable_s2 |=> take_right == '1);
+
+  // Eligible means up with tokens of zero or more
+  for (genvar p = 0; p < PATHS; p++) begin : g_nonnegative
+    assign nonnegative_s3[p] = !refilled_s3[p][TOKEN_W-1];
+  end
+
+  a_eligible_up_tokens :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      enable_s1 ##1 enable_s2 |=> eligible_s3 == (up_s3_q & nonnegative_s3));
 
   a_take_eligible :
   assert property (@(posedge clk) disable iff (!rst_n)
