@@ -361,10 +361,18 @@ module frb_cc_pipe
   end
 
   // Record the tick's flow configuration and sum from its head. An enable
-  // keeps its configuration with the access.
+  // keeps its configuration with the access. The path count steps the
+  // issue's slots, so it is reset.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tick_paths_q <= CONFIG_PATHS_RESET;
+    end else if (valid_q[1] && (ctl_q[1].kind == PASS_TICK) && (ctl_q[1].sub == '0)) begin
+      tick_paths_q <= head_rd.settings.paths;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (valid_q[1] && (ctl_q[1].kind == PASS_TICK) && (ctl_q[1].sub == '0)) begin
-      tick_paths_q <= head_rd.settings.paths;
       tick_fixed_q <= head_rd.settings.fixed;
       tick_max_q   <= head_rd.settings.max_rate;
       tick_sum_q   <= sum_up_s1;

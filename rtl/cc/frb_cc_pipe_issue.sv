@@ -83,9 +83,10 @@ module frb_cc_pipe_issue
   assign tick_take = tick_pipe_valid && sched_enabled[tick_pipe_flow];
 
   // Take the tick of a disabled flow that is due for an age refresh in its
-  // cycle too, unless an enable of the flow holds it
-  assign age_take = tick_pipe_valid && tick_refresh && !sched_enabled[tick_pipe_flow] &&
-      !active[tick_pipe_flow];
+  // cycle too, unless an enable of the flow holds it or the rows are still
+  // being cleared
+  assign age_take = tick_pipe_valid && tick_refresh && init_done &&
+      !sched_enabled[tick_pipe_flow] && !active[tick_pipe_flow];
 
   // Mark the slots that a running tick or enable owns, which are a tick's
   // paths one a cycle, its refresh pass and an enable's four paths

@@ -13,6 +13,7 @@ module frb_cc_pipe_chk
     input logic                                tick_take,
     input logic                                age_take,
     input logic                                age_due,
+    input logic                                init_done,
     input logic                                take_age,
     input logic                                own_slot,
     input logic         [FLOW_W-1:0]           take_flow,
@@ -142,7 +143,8 @@ module frb_cc_pipe_chk
 
   a_age_taken :
   assert property (@(posedge clk) disable iff (!rst_n)
-      tick_pipe_valid && age_due && !sched_enabled[tick_pipe_flow] && !active_q[tick_pipe_flow] |->
+      tick_pipe_valid && age_due && init_done && !sched_enabled[tick_pipe_flow] &&
+      !active_q[tick_pipe_flow] |->
       take_s0 && take_age && (take_flow == tick_pipe_flow) && !own_slot);
 
   a_tick_active :
@@ -262,6 +264,7 @@ bind frb_cc_pipe frb_cc_pipe_chk u_pipe_chk (
     .tick_take               (tick_take),
     .age_take                (age_take),
     .age_due                 (age_due),
+    .init_done               (init_done),
     .take_age                (ctl_s0.kind == PASS_AGE),
     .own_slot                (own_slot),
     .take_flow               (ctl_s0.flow),

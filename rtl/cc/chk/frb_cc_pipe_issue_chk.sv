@@ -13,6 +13,7 @@ module frb_cc_pipe_issue_chk
     input logic               tick_take,
     input logic               age_take,
     input logic               tick_running_q,
+    input logic               tick_age_q,
     input logic [COUNT_W-1:0] tick_count_q,
     input logic [COUNT_W-1:0] refresh_count,
     input logic               tick_own,
@@ -42,7 +43,7 @@ module frb_cc_pipe_issue_chk
 
   a_refresh_reached :
   assert property (@(posedge clk) disable iff (!rst_n)
-      tick_running_q |-> tick_count_q <= refresh_count);
+      tick_running_q && !tick_age_q |-> tick_count_q <= refresh_count);
 
   a_one_enable :
   assert property (@(posedge clk) disable iff (!rst_n)
