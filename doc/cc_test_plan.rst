@@ -312,11 +312,13 @@ Tests
        2,000, raised to 65,535 and lowered to 64, and ``STATE_TOKENS`` of
        both paths is read after each change and must not exceed ``BURST``
    * - ``cc_long_idle``
-     - At ``PERIOD`` 17, one flow stays enabled and idle and another stays
-       disabled one MSS in debt for 340,000 cycles, longer than two
-       periods. Both must then read their tokens at ``BURST``, and the
-       enabled flow must spend its four full buckets (200,000 bytes) within
-       4,000 cycles
+     - At ``PERIOD`` 17, one flow stays disabled one MSS in debt at a
+       quarter byte a cycle and is read 2^18 + 16,384 cycles after its last
+       grant, when only a refill over the whole idle time gives ``BURST``
+       (a count of elapsed cycles that wraps at 2^18 gives about 3,000
+       bytes). Another flow stays enabled and idle for 340,000 cycles,
+       longer than two periods, must read its tokens at ``BURST`` and must
+       then spend its four full buckets (200,000 bytes) within 4,000 cycles
    * - ``cc_param_writes``
      - Writes ``RATE_AI`` with its setup phase at every cycle from 24
        cycles before to 8 cycles after a tick of an enabled flow, requires

@@ -349,15 +349,17 @@ class frb_cc_tb_corner extends frb_cc_tb_directed;
 
   // Flow 62 stays enabled and idle for 2.6 periods of 2^17 cycles, so its
   // tokens must be at the burst size when bytes come. Flow 61 is disabled
-  // in debt right after a grant, so only a refill over the whole idle time
-  // brings its tokens to the burst size at the read.
+  // in debt right after a grant and read 2^18 + 16,384 cycles later. At a
+  // quarter byte a cycle only a refill over the whole idle time brings its
+  // tokens to the burst size, and a count of elapsed cycles that wraps at
+  // 2^18 leaves them near 3,000 bytes.
   task test_long_idle();
     logic [31:0] data;
     longint start;
     set_param(REG_PERIOD, 17);
     set_param(REG_BURST, 65535);
     start_flow(62, 4, 1, 1024, 'h4000);
-    start_flow(61, 1, 1, 1024, 'h1000);
+    start_flow(61, 1, 1, 1024, 'h400);
     start_flow(3, 2, 0, 9216, 'hFFFFF);
     doorbell(62, 5000);
     doorbell(3, 20000);
@@ -370,15 +372,18 @@ class frb_cc_tb_corner extends frb_cc_tb_directed;
 
     // Idle, with a read now and then
     start = now();
+    while (now() < score.flow[61].last_grant_time + (1 << 18) + 16384 - 200) begin
+      cycles(200);
+      if ((now() - start) % 20000 < 200) read_value(REG_TIME, data);
+    end
+    read_state(61, 0, REG_STATE_TOKENS, data);
+    expect_true(data == 32'(65535 * TOKEN_ONE), $sformatf(
+                "flow 61 tokens %0d bytes %0d cycles after its last grant, expected BURST",
+                longint'(signed'(data)) / TOKEN_ONE, now() - score.flow[61].last_grant_time));
     while (now() - start < 340000) begin
       cycles(20000);
       read_value(REG_TIME, data);
     end
-
-    read_state(61, 0, REG_STATE_TOKENS, data);
-    expect_true(data == 32'(65535 * TOKEN_ONE), $sformatf(
-                "flow 61 tokens %0d after %0d idle cycles, expected BURST", longint'(signed'(data)),
-                now() - start));
     for (int p = 0; p < 4; p++) begin
       read_state(62, p, REG_STATE_TOKENS, data);
       expect_true(data == 32'(65535 * TOKEN_ONE), $sformatf(
