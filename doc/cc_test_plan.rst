@@ -82,6 +82,18 @@ Checks of the testbench
        starts again at zero tokens, which forgives its debt, so after an
        accepted TIMEOUT the path is judged afresh from its first grant after
        the tick that takes it down.
+   * - Grant promptness
+     - In ``cc_smoke``, ``cc_slow_pacing``, ``cc_doorbell_window`` and
+       ``cc_latency``, where the sink is always ready, each grant of a
+       fixed-rate flow without time-outs is decided at most 64 cycles after
+       the flow became ready. The flow is ready once a path's tokens, as
+       the testbench follows them from the grants, reach zero, once it holds
+       bytes, once its previous grant is decided, and a window D after its
+       last doorbell, because its own doorbells hold it in the pipeline.
+       The 64 cycles are the testbench's own figure, far above the 24-cycle
+       grant latency, so that only an eligibility estimate later than the
+       true time exceeds it. In the last run the worst was 31 cycles, in
+       ``cc_smoke``
    * - Counters
      - ``CNT_DOORBELLS``, ``CNT_DOORBELL_DROPS``, ``CNT_GRANTS``,
        ``CNT_GRANTED_BYTES``, ``CNT_CNPS``, ``CNT_LOSSES``, ``CNT_TIMEOUTS``

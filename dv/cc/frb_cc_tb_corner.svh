@@ -112,6 +112,7 @@ class frb_cc_tb_corner extends frb_cc_tb_directed;
   task test_doorbell_window();
     int short_grants = 0;
     int long_grants = 0;
+    score.lateness_limit = LATENESS_LIMIT;
     set_param(REG_PERIOD, 17);
     for (int offset = -12; offset <= 6; offset++) begin
       longint first, next, due;
@@ -412,6 +413,7 @@ class frb_cc_tb_corner extends frb_cc_tb_directed;
     int flows[4] = '{2, 17, 40, 63};
     int mss[4] = '{6815, 9216, 3000, 1500};
     longint max_rate[4] = '{520, 1200, 300, 4000};
+    score.lateness_limit = LATENESS_LIMIT;
     set_param(REG_PERIOD, 10);
     set_param(REG_RATE_MIN, 16);
     set_param(REG_BURST, 2164);

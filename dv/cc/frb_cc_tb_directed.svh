@@ -148,6 +148,7 @@ class frb_cc_tb_directed extends frb_cc_tb_env;
 
   task test_smoke();
     int flows[3] = '{0, 5, 9};
+    score.lateness_limit = LATENESS_LIMIT;
     set_param(REG_PERIOD, 10);
     start_flow(0, 1, 0, 1024, 'hFFFFF);
     start_flow(5, 2, 1, 512, 'h20000);

@@ -14,6 +14,12 @@ class frb_cc_tb_env;
   int min_checks;
   bit drained;
 
+  // A fixed-rate flow with the sink always ready is granted within this
+  // many cycles of becoming ready in the tests that ask for it. The figure
+  // is the testbench's own, far above the 24-cycle grant latency, so that
+  // only an eligibility estimate later than the true time exceeds it.
+  localparam int LATENESS_LIMIT = 64;
+
   function new(virtual frb_cc_tb_if vif);
     this.vif = vif;
     db = new(vif, 0);
@@ -354,6 +360,10 @@ class frb_cc_tb_env;
                   "FLOW_STATUS%0d reads %08h, flow %s, K = %0d", f, status,
                   fl.enabled ? "enabled" : "disabled", fl.paths));
     end
+
+    if (score.lateness_samples > 0)
+      $display("[%0d] fixed-rate grants decided at most %0d cycles after their flow was ready (%0d grants, limit %0d)",
+               now(), score.lateness_worst, score.lateness_samples, score.lateness_limit);
 
     // Flow state of every flow that was enabled
     for (int f = 0; f < FLOWS; f++) check_flow_state(f);

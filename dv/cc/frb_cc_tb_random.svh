@@ -437,6 +437,7 @@ class frb_cc_tb_tests extends frb_cc_tb_corner;
   // Doorbell taken to its first grant on gr_tvalid, engine idle
   task test_latency();
     int samples = 40;
+    score.lateness_limit = LATENESS_LIMIT;
     for (int f = 0; f < 8; f++) start_flow(f * 8 + 1, f % 4 + 1, f % 2, 1024, 'hFFFFF);
     cycles(200);
     for (int i = 0; i < samples; i++) begin

@@ -40,6 +40,13 @@ class frb_cc_tb_flow;
   longint window_start[PATHS];
   longint path_grants[PATHS];
 
+  // Tokens of each path as the grants leave them, for the time a fixed-rate
+  // flow becomes ready, and the doorbell that last ended an empty spell
+  longint own_tokens[PATHS];
+  longint own_stamp[PATHS];
+  longint refill_from;
+  bit timed_out;
+
   function new(int id);
     this.id = id;
     reset();
@@ -65,6 +72,8 @@ class frb_cc_tb_flow;
     applied_low = 0;
     lost_track = 0;
     frozen = 0;
+    refill_from = enable_cycle;
+    timed_out = 0;
     grants = 0;
     last_grant_time = -1;
     last_taken = -1;
@@ -77,6 +86,8 @@ class frb_cc_tb_flow;
       window_bytes[p] = 0;
       window_start[p] = -1;
       path_grants[p] = 0;
+      own_tokens[p] = 0;
+      own_stamp[p] = enable_cycle;
     end
   endfunction
 
@@ -116,6 +127,9 @@ class frb_cc_tb_score;
   longint grants_shown;
   longint grant_shown_at;
   longint window_choices;
+  longint lateness_limit;
+  longint lateness_worst;
+  longint lateness_samples;
   int last_grant_flow;
   longint window_low;
   longint window_high;
@@ -227,6 +241,7 @@ class frb_cc_tb_score;
     fl.accepted += bytes;
     fl.door_cycle.push_back(t);
     fl.door_sum.push_back(fl.accepted);
+    if (fl.unsent() == bytes) fl.refill_from = t;
     if (!latency_armed[f] && fl.unsent() == bytes) begin
       latency_armed[f] = 1;
       latency_from[f] = t;
@@ -248,7 +263,10 @@ class frb_cc_tb_score;
       // A path that comes back from a time-out starts at zero tokens, which
       // forgives a debt, so its pacing is judged afresh after the tick that
       // takes it down
-      if (kind == 3) fl.restart_after[p] = next_tick(f, t + FB_LEAD);
+      if (kind == 3) begin
+        fl.restart_after[p] = next_tick(f, t + FB_LEAD);
+        fl.timed_out = 1;
+      end
     end
   endfunction
 
@@ -336,6 +354,7 @@ class frb_cc_tb_score;
       if (fl.window_start[p] < 0) fl.window_start[p] = t;
       if (t < fl.window_start[p] + path_window) fl.window_bytes[p] += length;
     end
+    if (fl.fixed && !fl.timed_out && lateness_limit > 0) check_lateness(fl, t, p, length);
     fl.grants++;
     fl.path_grants[p]++;
     fl.last_grant_time = t;
@@ -387,6 +406,43 @@ class frb_cc_tb_score;
                   "%s: path bytes over an interval reach the pacing bound of rate %0d, burst %0d, MSS %0d by %0d bytes",
                   what, rate, get(REG_BURST), fl.mss, (after - bound) / TOKEN_ONE + 1));
     end
+  endfunction
+
+  // A fixed-rate flow is ready once a path's tokens reach zero, its bytes
+  // are there and its previous grant is decided. Its own doorbells hold
+  // the flow in the pipeline, so the flow counts as ready again only a
+  // window D after its last one. Its grant may come later only by the time
+  // the pipeline takes, because the eligibility estimate is never later
+  // than the true time.
+  function void check_lateness(frb_cc_tb_flow fl, longint t, int p, longint length);
+    longint burst = get(REG_BURST) * TOKEN_ONE;
+    longint ready = -1;
+    longint lateness;
+    for (int k = fl.door_cycle.size() - 1; k > 0; k--)
+      if (fl.door_cycle[k] < t) begin
+        ready = fl.door_cycle[k] + DB_WINDOW;
+        break;
+      end
+    begin
+      longint earliest = -1;
+      for (int q = 0; q < fl.paths; q++) begin
+        longint eligible = fl.own_tokens[q] >= 0 ? fl.own_stamp[q] :
+            fl.own_stamp[q] + (-fl.own_tokens[q] + fl.rate - 1) / fl.rate;
+        if (earliest < 0 || eligible < earliest) earliest = eligible;
+      end
+      ready = max2(ready, earliest);
+    end
+    ready = max2(ready, fl.refill_from);
+    ready = max2(ready, fl.last_grant_time + 1);
+    lateness = t - ready;
+    if (lateness > lateness_worst) lateness_worst = lateness;
+    lateness_samples++;
+    expect_true(lateness <= lateness_limit, $sformatf(
+                "grant of flow %0d at TIME %0d came %0d cycles after the flow was ready", fl.id, t,
+                lateness));
+    fl.own_tokens[p] = min2(burst, fl.own_tokens[p] + fl.rate * (t - fl.own_stamp[p]));
+    fl.own_stamp[p] = t;
+    fl.own_tokens[p] -= length * TOKEN_ONE;
   endfunction
 
   function void grant_taken(longint t, logic [GR_W-1:0] data);
