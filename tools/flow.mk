@@ -98,3 +98,38 @@ pnr-reduce-check:
 
 pnr-reduce-eq:
 	tools/eqcheck_block.sh frb_reduce $(PNR_REDUCE_DIR)/synth $(PNR_REDUCE_EQ_NETLIST) $(PNR_REDUCE_DIR)/eq $(PNR_EQ_WALL_S)
+
+# Layout of the whole congestion-control engine, on laypnr in the stock flow
+# Its port delays are on the real clock, as the reduction engine's are.
+PNR_CC_DIR = $(abspath $(BUILD))/pnr-cc
+PNR_CC_RESULTS = $(PNR_CC_DIR)/flow/results/asap7/frb_cc/base
+PNR_CC_REPORTS = $(PNR_CC_DIR)/flow/reports/asap7/frb_cc/base
+PNR_CC_LOGS = $(PNR_CC_DIR)/flow/logs/asap7/frb_cc/base
+PNR_CC_EQ_NETLIST ?= $(PNR_CC_RESULTS)/6_final.v
+PNR_CC_FLOW = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath pnr/cc/config.mk) \
+  WORK_HOME=$(PNR_CC_DIR)/flow OPENROAD_EXE=$(shell command -v laypnr) \
+  SYNTH_NETLIST_FILES=$(PNR_CC_DIR)/synth/frb_cc.v NUM_CORES=$(PNR_CORES)
+
+.PHONY: pnr-cc pnr-cc-synth pnr-cc-flow pnr-cc-check pnr-cc-eq
+
+pnr-cc:
+	$(MAKE) pnr-cc-flow
+	$(MAKE) -k pnr-cc-check pnr-cc-eq
+
+pnr-cc-synth:
+	@mkdir -p $(PNR_CC_DIR)/synth
+	gatesyn tools/synth_layout.tcl $(PNR_CC_DIR)/synth $(CC_F) pnr/cc/frb_cc.sdc frb_cc 6000 2>&1 | tee $(PNR_CC_DIR)/synth/synth.log
+
+pnr-cc-flow: pnr-cc-synth
+	@[ -n "$(FLOW_HOME)" ] || { echo "pnr-cc: FLOW_HOME is not set"; exit 1; }
+	rm -rf $(PNR_CC_DIR)/flow $(PNR_CC_DIR)/runtime.txt
+	@start=$$(date +%s); \
+	$(PNR_CC_FLOW) 2>&1 | tee $(PNR_CC_DIR)/flow.log || exit 1; \
+	echo "flow_seconds $$(( $$(date +%s) - start ))" > $(PNR_CC_DIR)/runtime.txt
+	$(PNR_CC_FLOW) run RUN_SCRIPT=$(abspath pnr/signoff.tcl) RUN_LOG_NAME_STEM=signoff
+
+pnr-cc-check:
+	pnr/check_signoff.py $(PNR_CC_REPORTS) $(PNR_CC_LOGS) $(PNR_CC_DIR)/runtime.txt
+
+pnr-cc-eq:
+	tools/eqcheck_block.sh frb_cc $(PNR_CC_DIR)/synth $(PNR_CC_EQ_NETLIST) $(PNR_CC_DIR)/eq $(PNR_EQ_WALL_S)
