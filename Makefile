@@ -24,6 +24,11 @@ REDUCE_NETLIST := $(BUILD)/synth/reduce/frb_reduce.v
 REDUCE_SYNTH_SOURCES := $(REDUCE_F) $(shell grep -v '^[-+]' $(REDUCE_F)) syn/frb_engine.sdc tools/synth_block.tcl tools/synth_inputs.tcl
 REDUCE_GLS_LIST := dv/reduce/tests_gls.txt
 REDUCE_GLS_F := dv/reduce/files_gls.f
+CC_NETLIST := $(BUILD)/synth/cc/frb_cc.v
+CC_SYNTH_SOURCES := $(CC_F) $(shell grep -v '^[-+]' $(CC_F)) syn/frb_engine.sdc tools/synth_block.tcl tools/synth_inputs.tcl
+CC_GLS_NETLIST := $(BUILD)/gls/cc/netlist/frb_cc_gates.v
+CC_GLS_LIST := dv/cc/tests_gls.txt
+CC_GLS_F := dv/cc/files_gls.f
 
 .DEFAULT_GOAL := all
 
@@ -31,7 +36,7 @@ include tools/flow.mk
 
 RUN_TESTS := dv/run_tests.sh --out $(BUILD)/test --jobs $(JOBS)
 
-.PHONY: all lint lint-lists test test-verilator elab synth synth-cache synth-reduce synth-cc gls gls-reduce mutants coverage model clean tools-check tool-versions formal formal-proof
+.PHONY: all lint lint-lists test test-verilator elab synth synth-cache synth-reduce synth-cc gls gls-reduce gls-cc mutants coverage model clean tools-check tool-versions formal formal-proof
 
 all: lint test elab
 
@@ -66,6 +71,9 @@ lint-lists:
 	done
 	@for f in $$(grep -v '^[-+]' $(REDUCE_GLS_F)); do \
 	  [ -f "$$f" ] || { echo "$$f is listed in $(REDUCE_GLS_F) but missing"; exit 1; }; \
+	done
+	@for f in $$(grep -v '^[-+]' $(CC_GLS_F)); do \
+	  [ -f "$$f" ] || { echo "$$f is listed in $(CC_GLS_F) but missing"; exit 1; }; \
 	done
 
 lint: lint-lists
@@ -129,6 +137,20 @@ gls-reduce: $(REDUCE_NETLIST)
 	dv/run_gls.sh --out $(BUILD)/gls/reduce --jobs $(JOBS) --sim $(GLS_RUN) --netlist $(REDUCE_NETLIST) \
 	  --synth-log $(BUILD)/synth/reduce/synth.log $(addprefix --source ,$(REDUCE_SYNTH_SOURCES)) $(REDUCE_GLS_LIST)
 
+$(CC_NETLIST): $(CC_SYNTH_SOURCES)
+	$(MAKE) synth-cc
+
+# Rename the netlist's top, so that the testbench's frb_cc is the shell of dv/cc/frb_cc_tb_gls.sv
+$(CC_GLS_NETLIST): $(CC_NETLIST)
+	@mkdir -p $(@D)
+	sed 's/^module frb_cc(/module frb_cc_gates(/' $< > $@.tmp
+	@[ $$(grep -c '^module frb_cc_gates(' $@.tmp) -eq 1 ] || { echo "gls-cc: no single frb_cc top in $<"; exit 1; }
+	mv $@.tmp $@
+
+gls-cc: $(CC_GLS_NETLIST)
+	dv/run_gls.sh --out $(BUILD)/gls/cc --jobs $(JOBS) --sim $(GLS_RUN) --netlist $(CC_GLS_NETLIST) \
+	  --synth-log $(BUILD)/synth/cc/synth.log $(addprefix --source ,$(CC_SYNTH_SOURCES) $(CC_NETLIST)) $(CC_GLS_LIST)
+
 # Fail plainly when a tool is missing
 tools-check:
 	@for tool in make verilator slang $(FORMAL_TOOLS) $(TOOLS_USED); do \
@@ -186,4 +208,4 @@ model:
 	$(MAKE) -C model
 
 clean:
-	rm -rf $(BUILD)/test $(BUILD)/synth $(BUILD)/gls $(BUILD)/mutants $(BUILD)/coverage $(BUILD)/formal $(BUILD)/pnr $(BUILD)/pnr-reduce
+	rm -rf $(BUILD)/test $(BUILD)/synth $(BUILD)/gls $(BUILD)/mutants $(BUILD)/coverage $(BUILD)/formal $(BUILD)/pnr $(BUILD)/pnr-reduce $(BUILD)/pnr-cc
