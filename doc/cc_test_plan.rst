@@ -93,7 +93,7 @@ Checks of the testbench
        The 64 cycles are the testbench's own figure, far above the 24-cycle
        grant latency, so that only an eligibility estimate later than the
        true time exceeds it. In the last run the worst was 31 cycles, in
-       ``cc_smoke``
+       ``cc_smoke`` while doorbells of the flow kept arriving
    * - Counters
      - ``CNT_DOORBELLS``, ``CNT_DOORBELL_DROPS``, ``CNT_GRANTS``,
        ``CNT_GRANTED_BYTES``, ``CNT_CNPS``, ``CNT_LOSSES``, ``CNT_TIMEOUTS``
@@ -437,16 +437,16 @@ their stimulus differs where a test draws it.
      - Make target
    * - Grant rate, sixteen flows (``cc_perf_many``)
      - 0.5 a cycle
-     - 0.882 a cycle (7,058 grants in 8,000 cycles) in both
+     - 0.857 a cycle (6,857 grants in 8,000 cycles) in both
      - ``make test``
    * - Grant rate, one flow (``cc_perf_one``)
      - one every 8 cycles
-     - one every 7.02 cycles (1,140 grants in 8,000 cycles) at K = 4 and
-       K = 1, in both
+     - one every 7.07 cycles at K = 4 and 7.02 cycles at K = 1 (1,131 and
+       1,140 grants in 8,000 cycles), in both
      - ``make test``
    * - Pacing, share of Rc x I x 2^-12 (``cc_perf_pacing``)
      - at least 0.99
-     - lowest path 0.9999 (simulator) and 1.0003 (Verilator)
+     - lowest path 1.0003 in both
      - ``make test``
    * - Pacing bound (``cc_perf_pacing``)
      - never reached
@@ -454,8 +454,7 @@ their stimulus differs where a test draws it.
      - ``make test``
    * - Grant latency (``cc_latency``)
      - at most 24 cycles
-     - worst 18 cycles (simulator) and 6 cycles (Verilator) over 40
-       doorbells
+     - worst 14 cycles over 40 doorbells in both
      - ``make test``
 
 Cover points
