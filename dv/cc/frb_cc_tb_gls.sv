@@ -63,17 +63,19 @@ module frb_cc
       .irq        (gates_irq)
   );
 
-  // Delay the outputs by an eighth of a cycle. The netlist's flops change them in
-  // the time step of the clock edge at which the testbench samples them, and the
-  // delay keeps that sampling on the values from before the edge.
-  assign #1 db_tready = gates_db_tready;
-  assign #1 fb_tready = gates_fb_tready;
-  assign #1 gr_tvalid = gates_gr_tvalid;
-  assign #1 gr_tdata = gates_gr_tdata;
-  assign #1 apb_prdata = gates_prdata;
-  assign #1 apb_pready = gates_pready;
-  assign #1 apb_pslverr = gates_pslverr;
-  assign #1 irq = gates_irq;
+  // Delay the outputs by 100 ps. The netlist's flops change them in the time step
+  // of the clock edge at which the testbench samples them, and the delay keeps that
+  // sampling on the values from before the edge. It must stay below the 1 ns by which
+  // the testbench keeps an asynchronous reset away from a rising edge, or the reset
+  // checker sees the outputs still high.
+  assign #0.1 db_tready = gates_db_tready;
+  assign #0.1 fb_tready = gates_fb_tready;
+  assign #0.1 gr_tvalid = gates_gr_tvalid;
+  assign #0.1 gr_tdata = gates_gr_tdata;
+  assign #0.1 apb_prdata = gates_prdata;
+  assign #0.1 apb_pready = gates_pready;
+  assign #0.1 apb_pslverr = gates_pslverr;
+  assign #0.1 irq = gates_irq;
 
   frb_cc_tb_known_chk known_chk (
       .clk      (clk),
