@@ -22,8 +22,8 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Size the core for the logic
-# Unlike the other layouts, the standard cells take most of the area here, and the
-# thirteen small macros about a third of it, so the core is packed more densely.
+# The standard cells take about two thirds of the placed area and the thirteen small
+# macros the rest, so the core is packed closer than in the layouts led by macros.
 export CORE_UTILIZATION = 50
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
