@@ -136,6 +136,7 @@ module frb_cc_pipe
   logic     [SEQ_W-1:0]              sequence_s3_q;
   logic                              applied_s3_q;
   logic     [MSS_W-1:0]              length_s3_q;
+  logic                              full_s3_q;
   logic     [PATH_W-1:0]             lane_s3_q;
   logic                              lane_up_s3_q;
   logic     [RATE_W-1:0]             lane_rate_s3_q;
@@ -188,6 +189,11 @@ module frb_cc_pipe
   logic                              any_up_s6;
   logic     [WAIT_W-1:0]             wait_s6;
   logic                              rate_write_s6;
+  logic                              rate_pass_s6;
+  logic                              pace_write_s6;
+  logic                              grant_write_s6;
+  logic                              settings_write_s6;
+  logic     [STAMP_W-1:0]            stamp_s6;
   logic                              enable_done_s6;
   logic                              ends_s6;
   logic     [STAMP_W-1:0]            write_time_s6;
@@ -416,6 +422,7 @@ module frb_cc_pipe
       sequence_s3_q  <= sequence_s2_q;
       applied_s3_q   <= applied_s2_q;
       length_s3_q    <= length_s2;
+      full_s3_q      <= length_s2 == mss_s2_q;
       lane_s3_q      <= lane_s2_q;
       lane_up_s3_q   <= lane_up_s2_q;
       lane_rate_s3_q <= lane_rate_s2_q;
@@ -444,10 +451,14 @@ module frb_cc_pipe
       .tokens_new_s3  (tokens_new_s3)
   );
 
-  // Decide the grant in S3, checking the enable two cycles after the stamp
+  // Decide the grant in S3, checking the enable two cycles after the stamp.
+  // An unsettled doorbell or refresh pass still grants a full segment,
+  // because doorbells that the window would require only add bytes, and a
+  // grant of MSS bytes is the same with or without them.
   assign path_rd = path_row_t'(path_rdata);
   assign grant_s3 = decides_stage[DECIDE_STAGE] && ctl_q[DECIDE_STAGE].reserved &&
-      sched_enabled[ctl_q[DECIDE_STAGE].flow] && (length_s3_q != '0) && any_eligible_s3;
+      (ctl_q[DECIDE_STAGE].settled || full_s3_q) && sched_enabled[ctl_q[DECIDE_STAGE].flow] &&
+      (length_s3_q != '0) && any_eligible_s3;
 
   // Send a tick's or an enable's path to the rate datapath. The refilled
   // tokens come late in the cycle and only pass through the datapath's muxes.
@@ -608,59 +619,62 @@ module frb_cc_pipe
   assign enable_done_s6 = valid_q[WRITE_STAGE] && (ctl_q[WRITE_STAGE].kind == PASS_ENABLE) &&
       (ctl_q[WRITE_STAGE].sub == PATH_W'(PATHS - 1));
 
+  // Offer the same data to every path and let the masks pick the fields,
+  // so that the write conditions steer only the masks. A pass from the rate
+  // datapath writes its whole path, a grant or age refresh its tokens and
+  // stamp, and a grant its byte counter.
+  assign rate_pass_s6 = (ctl_q[WRITE_STAGE].kind == PASS_TICK) ||
+      (ctl_q[WRITE_STAGE].kind == PASS_ENABLE);
+  assign pace_write_s6 = valid_q[WRITE_STAGE] && pace_s6_q;
+  assign grant_write_s6 = valid_q[WRITE_STAGE] && grant_s6_q;
+  assign settings_write_s6 = access_stage[WRITE_STAGE] && access_writes_settings && !access_error;
+
+  // An enable's paths are stamped with its completing cycle, the writing
+  // cycle of its last path
   always_comb begin
-    head_we    = 1'b0;
-    head_waddr = ctl_q[WRITE_STAGE].flow;
-    head_wdata = '0;
-    head_wmask = '0;
-    if (!init_done) begin
-      head_we                      = 1'b1;
-      head_waddr                   = init_row_q[FLOW_W-1:0];
-      head_wdata.settings.paths    = CONFIG_PATHS_RESET;
-      head_wdata.settings.mss      = CONFIG_MSS_RESET;
-      head_wdata.settings.max_rate = MAX_RATE_RESET;
-      head_wmask                   = '1;
-    end else if (valid_q[WRITE_STAGE] && pace_s6_q) begin
-      head_we                           = 1'b1;
-      head_wdata.path[best_s6_q].tokens = tokens_s6_q;
-      head_wdata.path[best_s6_q].stamp  = write_time_s6;
-      head_wmask.path[best_s6_q].tokens = '1;
-      head_wmask.path[best_s6_q].stamp  = '1;
-    end else if (rate_write_s6) begin
-      head_we = 1'b1;
-      head_wdata.path[rate_pipe_result.path] = '{
-          up: rate_pipe_result.rate.up,
-          rate_current: rate_pipe_result.rate.rate_current,
-          tokens: rate_pipe_result.tokens,
-          // An enable's paths are stamped with its completing cycle, the
-          // writing cycle of its last path
-          stamp: (ctl_q[WRITE_STAGE].kind == PASS_TICK) ? tick_stamp_q :
-              tick_time[STAMP_W-1:0] + STAMP_W'(PATHS - 1) - STAMP_W'(ctl_q[WRITE_STAGE].sub)
-      };
-      head_wmask.path[rate_pipe_result.path] = '1;
-    end else if (access_stage[WRITE_STAGE] && access_writes_settings && !access_error) begin
-      head_we             = 1'b1;
-      head_wdata.settings = access_settings;
-      head_wmask.settings = '1;
+    stamp_s6 = write_time_s6;
+    if (ctl_q[WRITE_STAGE].kind == PASS_TICK) begin
+      stamp_s6 = tick_stamp_q;
+    end else if (ctl_q[WRITE_STAGE].kind == PASS_ENABLE) begin
+      stamp_s6 = tick_time[STAMP_W-1:0] + STAMP_W'(PATHS - 1) - STAMP_W'(ctl_q[WRITE_STAGE].sub);
     end
   end
 
   always_comb begin
-    path_we    = 1'b0;
-    path_waddr = ctl_q[WRITE_STAGE].flow;
-    path_wdata = '0;
-    path_wmask = '0;
+    head_wdata.settings = access_settings;
+    head_wmask.settings = {$bits(flow_config_t){settings_write_s6}};
+    for (int p = 0; p < PATHS; p++) begin
+      head_wdata.path[p] = '{
+          up: rate_pipe_result.rate.up,
+          rate_current: rate_pipe_result.rate.rate_current,
+          tokens: rate_pass_s6 ? rate_pipe_result.tokens : tokens_s6_q,
+          stamp: stamp_s6
+      };
+      head_wmask.path[p] = '0;
+      if (rate_write_s6 && (rate_pipe_result.path == PATH_W'(p))) begin
+        head_wmask.path[p] = '1;
+      end
+      if (pace_write_s6 && (best_s6_q == PATH_W'(p))) begin
+        head_wmask.path[p].tokens = '1;
+        head_wmask.path[p].stamp  = '1;
+      end
+    end
+    head_we    = rate_write_s6 || pace_write_s6 || settings_write_s6;
+    head_waddr = ctl_q[WRITE_STAGE].flow;
     if (!init_done) begin
-      path_we    = 1'b1;
-      path_waddr = init_row_q[FLOW_W-1:0];
-      path_wmask = '1;
-    end else if (valid_q[WRITE_STAGE] && grant_s6_q) begin
-      path_we                     = 1'b1;
-      path_wdata[best_s6_q].bytes = bytes_s6_q;
-      path_wmask[best_s6_q].bytes = '1;
-    end else if (rate_write_s6) begin
-      path_we = 1'b1;
-      path_wdata[rate_pipe_result.path] = '{
+      head_wdata                   = '0;
+      head_wdata.settings.paths    = CONFIG_PATHS_RESET;
+      head_wdata.settings.mss      = CONFIG_MSS_RESET;
+      head_wdata.settings.max_rate = MAX_RATE_RESET;
+      head_wmask                   = '1;
+      head_we                      = 1'b1;
+      head_waddr                   = init_row_q[FLOW_W-1:0];
+    end
+  end
+
+  always_comb begin
+    for (int p = 0; p < PATHS; p++) begin
+      path_wdata[p] = '{
           hold: rate_pipe_result.rate.hold,
           rate_target: rate_pipe_result.rate.rate_target,
           alpha: rate_pipe_result.rate.alpha,
@@ -668,9 +682,23 @@ module frb_cc_pipe
           step_j: rate_pipe_result.rate.step_j,
           recip: rate_pipe_result.rate.recip,
           recip_exp: rate_pipe_result.rate.recip_exp,
-          bytes: rate_pipe_result.bytes
+          bytes: rate_pass_s6 ? rate_pipe_result.bytes : bytes_s6_q
       };
-      path_wmask[rate_pipe_result.path] = '1;
+      path_wmask[p] = '0;
+      if (rate_write_s6 && (rate_pipe_result.path == PATH_W'(p))) begin
+        path_wmask[p] = '1;
+      end
+      if (grant_write_s6 && (best_s6_q == PATH_W'(p))) begin
+        path_wmask[p].bytes = '1;
+      end
+    end
+    path_we    = rate_write_s6 || grant_write_s6;
+    path_waddr = ctl_q[WRITE_STAGE].flow;
+    if (!init_done) begin
+      path_wdata = '0;
+      path_wmask = '1;
+      path_we    = 1'b1;
+      path_waddr = init_row_q[FLOW_W-1:0];
     end
   end
 

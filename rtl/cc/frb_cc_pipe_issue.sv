@@ -40,10 +40,10 @@ module frb_cc_pipe_issue
   localparam int REFRESH_GAP = WRITE_STAGE;
   localparam int COUNT_W = 4;
 
-  // Doorbell and refresh passes bypass the scheduler's pending check, so
-  // they may grant only when the doorbell head has not waited for the last
-  // DB_QUEUE_DEPTH cycles. The queue then holds no doorbell old enough for
-  // the doorbell window to require it in this pass's grant.
+  // Doorbell and refresh passes bypass the scheduler's pending check. Their
+  // grant is settled when the doorbell head has not waited for the last
+  // DB_QUEUE_DEPTH cycles, because the queue then holds no doorbell old
+  // enough for the doorbell window to require it in the grant.
   localparam int QUIET = DB_QUEUE_DEPTH;
   localparam int QUIET_W = $clog2(QUIET + 1);
 
@@ -102,16 +102,24 @@ module frb_cc_pipe_issue
         kind: tick_age_q ? PASS_AGE : PASS_TICK,
         flow: tick_flow_q,
         sub: tick_count_q[PATH_W-1:0],
-        reserved: 1'b0
+        reserved: 1'b0,
+        settled: 1'b0
     };
     if (enable_running_q) begin
-      own_ctl = '{kind: PASS_ENABLE, flow: enable_flow_q, sub: enable_count_q, reserved: 1'b0};
+      own_ctl = '{
+          kind: PASS_ENABLE,
+          flow: enable_flow_q,
+          sub: enable_count_q,
+          reserved: 1'b0,
+          settled: 1'b0
+      };
     end else if (!tick_age_q && (tick_count_q == refresh_count)) begin
       own_ctl = '{
           kind: PASS_REFRESH,
           flow: tick_flow_q,
           sub: '0,
-          reserved: grant_pipe_credit && doorbell_settled
+          reserved: grant_pipe_credit,
+          settled: doorbell_settled
       };
     end
   end
@@ -188,11 +196,11 @@ module frb_cc_pipe_issue
   // Pick the event of this cycle
   always_comb begin
     take_s0 = 1'b1;
-    ctl_s0  = '{kind: PASS_TICK, flow: tick_pipe_flow, sub: '0, reserved: 1'b0};
+    ctl_s0  = '{kind: PASS_TICK, flow: tick_pipe_flow, sub: '0, reserved: 1'b0, settled: 1'b0};
     if (tick_take) begin
-      ctl_s0 = '{kind: PASS_TICK, flow: tick_pipe_flow, sub: '0, reserved: 1'b0};
+      ctl_s0 = '{kind: PASS_TICK, flow: tick_pipe_flow, sub: '0, reserved: 1'b0, settled: 1'b0};
     end else if (age_take) begin
-      ctl_s0 = '{kind: PASS_AGE, flow: tick_pipe_flow, sub: '0, reserved: 1'b0};
+      ctl_s0 = '{kind: PASS_AGE, flow: tick_pipe_flow, sub: '0, reserved: 1'b0, settled: 1'b0};
     end else if (own_slot) begin
       ctl_s0 = own_ctl;
     end else if (access_take) begin
@@ -200,17 +208,25 @@ module frb_cc_pipe_issue
           kind: access_enable ? PASS_ENABLE : PASS_ACCESS,
           flow: access_flow,
           sub: '0,
-          reserved: 1'b0
+          reserved: 1'b0,
+          settled: 1'b0
       };
     end else if (doorbell_take) begin
       ctl_s0 = '{
           kind: PASS_DOORBELL,
           flow: doorbell_flow,
           sub: '0,
-          reserved: grant_pipe_credit && doorbell_settled
+          reserved: grant_pipe_credit,
+          settled: doorbell_settled
       };
     end else if (attempt_take) begin
-      ctl_s0 = '{kind: PASS_ATTEMPT, flow: sched_pipe_attempt_flow, sub: '0, reserved: 1'b1};
+      ctl_s0 = '{
+          kind: PASS_ATTEMPT,
+          flow: sched_pipe_attempt_flow,
+          sub: '0,
+          reserved: 1'b1,
+          settled: 1'b1
+      };
     end else begin
       take_s0 = 1'b0;
     end

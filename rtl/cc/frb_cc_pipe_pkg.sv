@@ -31,6 +31,7 @@ package frb_cc_pipe_pkg;
     logic [FLOW_W-1:0] flow;
     logic [PATH_W-1:0] sub;
     logic              reserved;
+    logic              settled;
   } ctl_t;
 
   // Head row, all that a grant needs to refill and decide
