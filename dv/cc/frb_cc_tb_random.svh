@@ -259,12 +259,15 @@ class frb_cc_tb_tests extends frb_cc_tb_corner;
       // and a read in its first cycle
       if (round == reset_round) begin
         stop_background();
-        for (int i = 0; i < 12; i++) begin
-          doorbell(pick_active(), $urandom_range(5000, 1));
-          feedback(pick_active(), 0, $urandom_range(3, 1));
-        end
         sink.stall = 1;
         cycles($urandom_range(60, 20));
+        // Doorbells of one flow pass the pipeline one at a time, so these
+        // back up in the engine's doorbell queue
+        for (int i = 0; i < 12; i++) begin
+          doorbell(active[0], $urandom_range(5000, 1));
+          feedback(pick_active(), 0, $urandom_range(3, 1));
+        end
+        cycles($urandom_range(8, 4));
         $display("[%0d] reset under traffic, %0d bytes ungranted", now(), score.bytes_left());
         assert_reset();
         sink.stall = 0;

@@ -34,7 +34,7 @@ class frb_cc_tb_flow;
   longint path_bytes[PATHS];
   longint path_floor[PATHS];
   bit path_started[PATHS];
-  longint restart_after[PATHS];
+  longint restart_after[PATHS][$];
   longint worst_margin;
   longint window_bytes[PATHS];
   longint window_start[PATHS];
@@ -82,7 +82,7 @@ class frb_cc_tb_flow;
       path_bytes[p] = 0;
       path_floor[p] = 0;
       path_started[p] = 0;
-      restart_after[p] = -1;
+      restart_after[p].delete();
       window_bytes[p] = 0;
       window_start[p] = -1;
       path_grants[p] = 0;
@@ -254,6 +254,8 @@ class frb_cc_tb_score;
     int p = int'(data[FB_PATH_LSB+:PATH_W]);
     int kind = int'(data[FB_KIND_LSB+:2]);
     frb_cc_tb_flow fl = flow[f];
+    if (f == trace_flow || trace_flow == FLOWS)
+      $display("[%0d] score: feedback %s for flow %0d path %0d", t, kind_name(kind), f, p);
     if (!fl.enabled_in(t) || p >= fl.paths || kind == 0) begin
       count_feedback_drops++;
     end else begin
@@ -264,7 +266,7 @@ class frb_cc_tb_score;
       // forgives a debt, so its pacing is judged afresh after the tick that
       // takes it down
       if (kind == 3) begin
-        fl.restart_after[p] = next_tick(f, t + FB_LEAD);
+        fl.restart_after[p].push_back(next_tick(f, t + FB_LEAD));
         fl.timed_out = 1;
       end
     end
@@ -392,9 +394,9 @@ class frb_cc_tb_score;
       longint start_term = fl.path_bytes[p] * TOKEN_ONE - rate * t;
       longint after;
       longint bound;
-      if (fl.restart_after[p] >= 0 && t > fl.restart_after[p]) begin
+      while (fl.restart_after[p].size() > 0 && t > fl.restart_after[p][0]) begin
         fl.path_started[p] = 0;
-        fl.restart_after[p] = -1;
+        void'(fl.restart_after[p].pop_front());
       end
       if (!fl.path_started[p] || start_term < fl.path_floor[p]) fl.path_floor[p] = start_term;
       fl.path_started[p] = 1;
