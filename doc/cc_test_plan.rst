@@ -557,11 +557,10 @@ checker of ``rtl/cc/chk``.
      - ``cc_feedback_timing``, ``cc_random_*``
    * - ``c_feedback_deferred``
      - Feedback taken at τ - 1 is applied by the next tick
-     - ``cc_feedback_timing``, ``cc_perf_many``, ``cc_random_*``
+     - ``cc_feedback_timing``, ``cc_random_*``
    * - ``c_enable_clears_timeout``
      - An enable clears a TIMEOUT recorded before it
-     - ``cc_disable_timeout``, ``cc_random_1``, ``cc_random_3``,
-       ``cc_random_4``
+     - ``cc_disable_timeout``, ``cc_random_*``
    * - ``c_doorbell_queue_full``
      - The doorbell queue is full and ``db_tready`` is low
      - ``cc_queues``, ``cc_errors``, ``cc_paths_mss``, ``cc_random_*``
@@ -574,7 +573,7 @@ checker of ``rtl/cc/chk``.
        ``cc_random_*``
    * - ``c_grant_fifo_full``
      - The grant FIFO is full
-     - ``cc_disable_queued``, ``cc_queues``, ``cc_paths_mss``,
+     - ``cc_disable_queued``, ``cc_queues``, ``cc_reset_traffic``,
        ``cc_random_*``
    * - ``c_doorbell_in_window``
      - A doorbell meets a grant of its flow within the window D
@@ -582,7 +581,8 @@ checker of ``rtl/cc/chk``.
        ``cc_disable_queued``, ``cc_random_*``
    * - ``c_reset_under_traffic``
      - Reset is asserted with doorbells queued or grants in the engine
-     - ``cc_reset_traffic``, ``cc_random_*``
+     - ``cc_reset_traffic``, ``cc_random_1``, ``cc_random_2``,
+       ``cc_random_3``
    * - ``c_doorbell_first_cycle``
      - A doorbell is taken in cycle 0 after reset
      - ``cc_reset``, ``cc_reset_traffic``, ``cc_random_*``
@@ -590,7 +590,6 @@ checker of ``rtl/cc/chk``.
      - An APB access has its setup phase in cycle 0 after reset
      - ``cc_reset``, ``cc_reset_traffic``, ``cc_coupled_limit``,
        ``cc_random_*``
-
 The points are declared by the checkers of the engine. The last column
 names tests that hit each point in a Verilator run of every test of
 ``dv/cc/tests.txt`` with the checkers' cover properties counted. Every point
@@ -600,8 +599,8 @@ every test starts its first register access in cycle 0, most tests also hit
 
 The checkers declare seven more points, which this plan does not aim at. In
 the same run ``c_enable_of_enabled_refused`` was hit by ``cc_registers`` and
-``cc_disable_queued``, ``c_grant_in_disable_window`` by ``cc_random_1`` to
-``_3``, ``c_param_write_during_tick`` by ``cc_param_writes`` and
+``cc_disable_queued``, ``c_grant_in_disable_window`` by ``cc_random_2``
+and ``cc_random_4``, ``c_param_write_during_tick`` by ``cc_param_writes`` and
 ``cc_random_*``, ``c_tick_flow_63`` and ``c_tick_period_wrap`` by most
 tests, and ``c_irq_set_and_clear`` and ``c_two_drops_one_cycle`` by
 ``cc_errors``.
