@@ -376,9 +376,10 @@ static int64_t burst_tokens(void) { return (int64_t)M->param.burst << TOKEN_SHIF
 /* Tokens of an up path at t, which is never before its stamp */
 static int64_t tokens_at(const path_t *p, int64_t t) {
   int64_t value;
-  if (!p->up || t <= p->stamp) return p->tokens;
-  value = p->tokens + (int64_t)p->rc * (t - p->stamp);
-  if (value > burst_tokens()) value = max64(p->tokens, burst_tokens());
+  if (!p->up) return p->tokens;
+  value = p->tokens;
+  if (t > p->stamp) value += (int64_t)p->rc * (t - p->stamp);
+  if (value > burst_tokens()) value = burst_tokens();
   return value;
 }
 
