@@ -684,3 +684,97 @@ faults found are M1 to M3. M4 was found by the new top-level drain test.
        release. ``in_tready`` must be low for at most 10 cycles after it and
        the RESULT latency must be back within 10 cycles once the backlog is
        gone. On the two-entry FIFO it was back only after about 227 cycles.
+
+Congestion-control engine
+=========================
+
+The plan of the congestion-control engine was given, with the requirements,
+to one reviewer who had no part in it, and who worked the grant rate of one
+flow, the pipeline's timing and flops, a doorbell meeting a grant, the coupled
+limit with a path coming back, and a disable between a time-out and its tick.
+Its five findings are C1 to C5. Each fix is written into *Fribourg-LLC
+congestion-control engine interface* and *Fribourg-LLC congestion-control
+engine architecture*. Every test named below is in ``dv/cc`` and is run by
+``make test`` in the simulator and in Verilator.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 27 25
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - C1
+     - One flow on its own with MSS 64 and rates at the top. The plan reads
+       the flow's row at t and writes it at t + 4, so the row is read again
+       at t + 5 at the earliest. The flow gets a grant every five cycles,
+       not every four as planned, and a flow whose four paths ask for 0.4
+       grants a cycle runs at about half its rate with its tokens stuck at
+       the burst cap.
+     - high
+     - The one-flow target follows what a sender needs, one grant every
+       eight cycles, which is 400 Gb/s for an MSS of 1,024 bytes or more.
+       Each flow of the pacing target asks for no more than that. A
+       doorbell's own pass may decide a grant, so a new doorbell does not
+       wait for a grant attempt.
+     - ``cc_perf_one``: one flow alone must get at least one grant every
+       eight cycles. ``cc_perf_pacing``: 64 flows, each at the one-flow
+       limit or below, each path within 99% of its rate.
+   * - C2
+     - A grant pass (refill product, 40-bit add, burst cap, compare of four
+       paths, subtract, eligibility product and minimum) takes about 11 ns
+       and a tick (cut, coupled limit over four paths, reciprocal) about
+       20 ns. Four stages of 2.5 ns hold neither, and carrying a 600-bit row
+       through nine stages costs about 5,400 flops.
+     - high
+     - The eligibility time is computed after the write. A tick's pass
+       takes longer with its flow locked, and sends its paths one a cycle
+       through a single shared rate datapath, since ticks use at most one
+       slot in sixteen. The row is split so that a pass writes only what it
+       changes and no stage carries all of it. The limit stays at 6,000
+       flops.
+     - ``make synth-cc``: flops outside the macros against the limit and the
+       layout estimate at 400 MHz.
+   * - C3
+     - Flow 5 has MSS 1,500 and 100 unsent bytes. A doorbell of 4,000 bytes
+       is taken at cycle 200 while a grant attempt has read the row at 199.
+       One design grants 100 bytes, another applies the doorbell first and
+       grants 1,500, and every later sequence differs. The ports alone do
+       not tell a model which happened.
+     - high
+     - The specification fixes the window: a doorbell taken at t is applied
+       before every grant of its flow with a decision time of t + 8 or
+       later, and the order is free before that. The model tells from the
+       granted length whether a doorbell inside the window was applied.
+     - ``cc_doorbell_window``: the case itself, with the doorbell of 4,000
+       bytes taken from 12 cycles before to 6 cycles after the decision of
+       the grant of the last 100 bytes, requiring that both lengths occur. ``cc_random_*``: doorbells of random sizes close
+       to grants of their flow, every grant checked by the model.
+   * - C4
+     - K = 2, flow maximum 1,000, Rmin 10. Path 1 times out and path 0
+       climbs to 1,000. Path 1 comes back at Rmin and the sum is 1,010. An
+       unsigned headroom wraps and lets both rates jump to the line rate,
+       and designs differ on whether the limit pulls path 0 down.
+     - medium
+     - The headroom is signed and clamped at zero, a down path counts zero,
+       the limit never lowers a rate, the increases start from a path that
+       rotates with the period, and a flow's maximum must be at least K x
+       Rmin. Rmin, the period, the line rate and the burst size are written
+       only while every flow is disabled.
+     - ``cc_coupled_limit``: the case itself, with Rc and Rt of both paths
+       read and checked against the model after every tick.
+       ``cc_random_*``: TIMEOUT storms with every rate read checked against
+       the model.
+   * - C5
+     - Path 2 of flow 3 records a TIMEOUT, and the flow is disabled before
+       its tick and enabled again. One design takes path 2 down at the next
+       tick and another does not, and the byte counter's first step falls at
+       another time.
+     - medium
+     - Enable clears the flow's feedback, byte counters and hold-down
+       counts with the rest of its state.
+     - ``cc_disable_timeout``: the sequence, with path 2 staying up and the
+       rates checked after the next ticks. ``cc_random_*``: enable and
+       disable in mid-traffic under feedback storms.
