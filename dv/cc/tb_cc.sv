@@ -60,7 +60,9 @@ module tb_cc;
       .irq      (bus.irq)
   );
 
-  frb_cc_tb_tests env;
+  `include "frb_cc_tb_mutant.svh"
+
+  frb_cc_tb_mutant env;
 
   // Hand every transfer at the ports to the model and the scoreboard, in a
   // fixed order each cycle: doorbell, feedback, APB, grant. The model takes
