@@ -92,7 +92,7 @@ Checks of the testbench
        last doorbell, because its own doorbells hold it in the pipeline.
        The 64 cycles are the testbench's own figure, far above the 24-cycle
        grant latency, so that only an eligibility estimate later than the
-       true time exceeds it. In the last run the worst was 31 cycles, in
+       true time exceeds it. In the last run the worst was 22 cycles, in
        ``cc_smoke`` while doorbells of the flow kept arriving
    * - Counters
      - ``CNT_DOORBELLS``, ``CNT_DOORBELL_DROPS``, ``CNT_GRANTS``,
@@ -437,7 +437,7 @@ their stimulus differs where a test draws it.
      - Make target
    * - Grant rate, sixteen flows (``cc_perf_many``)
      - 0.5 a cycle
-     - 0.857 a cycle (6,857 grants in 8,000 cycles) in both
+     - 0.922 a cycle (7,374 grants in 8,000 cycles) in both
      - ``make test``
    * - Grant rate, one flow (``cc_perf_one``)
      - one every 8 cycles
@@ -450,7 +450,7 @@ their stimulus differs where a test draws it.
      - ``make test``
    * - Pacing bound (``cc_perf_pacing``)
      - never reached
-     - least room 18 bytes (simulator) and 122 bytes (Verilator)
+     - least room 95 bytes (simulator) and 122 bytes (Verilator)
      - ``make test``
    * - Grant latency (``cc_latency``)
      - at most 24 cycles
