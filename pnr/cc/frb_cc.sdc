@@ -19,5 +19,7 @@ set_output_delay -max $io_max -clock clk [all_outputs]
 set_output_delay -min $out_min -clock clk [all_outputs]
 
 # The reset is asserted asynchronously and released by the system's reset synchronizer,
-# which must meet recovery and removal at the engine's flops. The port is not timed here.
-set_false_path -from [get_ports rst_n]
+# which must meet recovery and removal at the engine's flops. Its paths to the flops are
+# not timed here. The path through to fb_tready and db_tready stays timed, because
+# fb_tready follows rst_n alone and would otherwise be left without a check.
+set_false_path -from [get_ports rst_n] -to [all_registers]
