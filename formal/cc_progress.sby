@@ -4,7 +4,8 @@
 # ready and a credit is free
 # Package sizes (64 flows), with every input free: updates, enables,
 # disables, the doorbell, pipeline and grant masks, the lock, the credit
-# and the pipeline's ready. Readiness is the scheduler's own. A lemma ties
+# and the pipeline's ready. Readiness is the scheduler's own, which the
+# readiness proof ties to the checker's reference. A lemma ties
 # each flow's count of passes to its distance from the start of the
 # round-robin search. Proved by k-induction at depth 2.
 # Checker assertions: a_round_robin, a_attempt_ready_flow,
