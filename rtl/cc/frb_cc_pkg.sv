@@ -56,7 +56,7 @@ package frb_cc_pkg;
   localparam int DISABLE_WINDOW = 3;
 
   // New events of a flow stay out of the pipeline this many cycles before
-  // its tick, so the tick always finds the flow free
+  // its tick, so the tick finds the flow free
   localparam int TICK_LEAD = 6;
 
   // Cycles from a path entering the rate datapath to its result

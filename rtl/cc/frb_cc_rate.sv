@@ -99,7 +99,9 @@ module frb_cc_rate
 
   typedef logic [(1<<THIRD_LOW_BITS)-1:0][RATE_W-1:0] third_low_t;
 
-  // floor(m x THIRD / 8) for the three low bits m of the maximum
+  // floor(m x THIRD / 8) for the three low bits m of the maximum. The
+  // function runs at elaboration only, so it carries no coverage points.
+  /* verilator coverage_off */
   function automatic third_low_t build_third_low();
     third_low_t table_value;
     for (int m = 0; m < (1 << THIRD_LOW_BITS); m++) begin
@@ -107,6 +109,7 @@ module frb_cc_rate
     end
     return table_value;
   endfunction
+  /* verilator coverage_on */
 
   localparam third_low_t THIRD_LOW = build_third_low();
 

@@ -14,6 +14,8 @@ module frb_cc_recip
 
   typedef logic [ENTRIES-1:0][RECIP_W-1:0] recip_table_t;
 
+  // Build the table at elaboration, so the function carries no coverage points
+  /* verilator coverage_off */
   function automatic recip_table_t build_table();
     recip_table_t table_value;
     for (int k = 0; k < ENTRIES; k++) begin
@@ -21,6 +23,7 @@ module frb_cc_recip
     end
     return table_value;
   endfunction
+  /* verilator coverage_on */
 
   localparam recip_table_t RECIP_TABLE = build_table();
 

@@ -145,6 +145,7 @@ module frb_cc_regs
   logic                                        params_stale_q;
   logic         [   WORD_W-1:0]                word;
   reg_decode_t                                 decode;
+  reg_decode_t                                 global_decoded;
   logic         [DATA_BITS-1:0]                byte_mask;
   logic         [DATA_BITS-1:0]                read_value;
   logic         [DATA_BITS-1:0]                merged;
@@ -180,45 +181,45 @@ module frb_cc_regs
   endfunction
 
   // Decode a global register by its word address
-  function automatic reg_decode_t global_decode(input logic [WORD_W-1:0] address);
-    case (address)
-      REG_ID[11:2]: return decoded(SEL_ID, '0, 1'b1);
-      REG_TIME[11:2]: return decoded(SEL_TIME, '0, 1'b1);
-      REG_IRQ_STATUS[11:2]: return decoded(SEL_IRQ_STATUS, '0, 1'b0);
-      REG_IRQ_ENABLE[11:2]: return decoded(SEL_IRQ_ENABLE, '0, 1'b0);
-      REG_CNT_DOORBELLS[11:2]: return decoded(SEL_COUNTER, CNT_DOORBELLS, 1'b1);
-      REG_CNT_DOORBELL_DROPS[11:2]: return decoded(SEL_COUNTER, CNT_DOORBELL_DROPS, 1'b1);
-      REG_CNT_GRANTS[11:2]: return decoded(SEL_COUNTER, CNT_GRANTS, 1'b1);
-      REG_CNT_GRANTED_BYTES[11:2]: return decoded(SEL_COUNTER, CNT_GRANTED_BYTES, 1'b1);
-      REG_CNT_CNPS[11:2]: return decoded(SEL_COUNTER, CNT_CNPS, 1'b1);
-      REG_CNT_LOSSES[11:2]: return decoded(SEL_COUNTER, CNT_LOSSES, 1'b1);
-      REG_CNT_TIMEOUTS[11:2]: return decoded(SEL_COUNTER, CNT_TIMEOUTS, 1'b1);
-      REG_CNT_FEEDBACK_DROPS[11:2]: return decoded(SEL_COUNTER, CNT_FEEDBACK_DROPS, 1'b1);
-      REG_CNT_CUTS[11:2]: return decoded(SEL_COUNTER, CNT_CUTS, 1'b1);
-      REG_CNT_PATHS_DOWN[11:2]: return decoded(SEL_COUNTER, CNT_PATHS_DOWN, 1'b1);
-      REG_PERIOD[11:2]: return decoded(SEL_PARAM, PARAM_PERIOD, 1'b0);
-      REG_RATE_MIN[11:2]: return decoded(SEL_PARAM, PARAM_RATE_MIN, 1'b0);
-      REG_LINE_RATE[11:2]: return decoded(SEL_PARAM, PARAM_LINE_RATE, 1'b0);
-      REG_BURST[11:2]: return decoded(SEL_PARAM, PARAM_BURST, 1'b0);
-      REG_RATE_AI[11:2]: return decoded(SEL_PARAM, PARAM_RATE_AI, 1'b0);
-      REG_RATE_HAI[11:2]: return decoded(SEL_PARAM, PARAM_RATE_HAI, 1'b0);
-      REG_RATE_INIT[11:2]: return decoded(SEL_PARAM, PARAM_RATE_INIT, 1'b0);
-      REG_ALPHA_SHIFT[11:2]: return decoded(SEL_PARAM, PARAM_ALPHA_SHIFT, 1'b0);
-      REG_RECOVERY_STEPS[11:2]: return decoded(SEL_PARAM, PARAM_RECOVERY_STEPS, 1'b0);
-      REG_BYTE_SHIFT[11:2]: return decoded(SEL_PARAM, PARAM_BYTE_SHIFT, 1'b0);
-      REG_HOLD_TICKS[11:2]: return decoded(SEL_PARAM, PARAM_HOLD_TICKS, 1'b0);
-      REG_STATE_SELECT[11:2]: return decoded(SEL_SELECT, '0, 1'b0);
-      REG_STATE_UNSENT[11:2]: return decoded(SEL_STATE, INDEX_W'(STATE_UNSENT), 1'b1);
-      REG_STATE_SEQUENCE[11:2]: return decoded(SEL_STATE, INDEX_W'(STATE_SEQUENCE), 1'b1);
-      REG_STATE_RATE_CURRENT[11:2]: return decoded(SEL_STATE, INDEX_W'(STATE_RATE_CURRENT), 1'b1);
-      REG_STATE_RATE_TARGET[11:2]: return decoded(SEL_STATE, INDEX_W'(STATE_RATE_TARGET), 1'b1);
-      REG_STATE_ALPHA[11:2]: return decoded(SEL_STATE, INDEX_W'(STATE_ALPHA), 1'b1);
-      REG_STATE_TOKENS[11:2]: return decoded(SEL_STATE, INDEX_W'(STATE_TOKENS), 1'b1);
-      REG_STATE_PATH[11:2]: return decoded(SEL_STATE, INDEX_W'(STATE_PATH), 1'b1);
-      REG_STATE_BYTES[11:2]: return decoded(SEL_STATE, INDEX_W'(STATE_BYTES), 1'b1);
-      default: return decoded(SEL_NONE, '0, 1'b0);
+  always_comb begin
+    case (word)
+      REG_ID[11:2]: global_decoded = decoded(SEL_ID, '0, 1'b1);
+      REG_TIME[11:2]: global_decoded = decoded(SEL_TIME, '0, 1'b1);
+      REG_IRQ_STATUS[11:2]: global_decoded = decoded(SEL_IRQ_STATUS, '0, 1'b0);
+      REG_IRQ_ENABLE[11:2]: global_decoded = decoded(SEL_IRQ_ENABLE, '0, 1'b0);
+      REG_CNT_DOORBELLS[11:2]: global_decoded = decoded(SEL_COUNTER, CNT_DOORBELLS, 1'b1);
+      REG_CNT_DOORBELL_DROPS[11:2]: global_decoded = decoded(SEL_COUNTER, CNT_DOORBELL_DROPS, 1'b1);
+      REG_CNT_GRANTS[11:2]: global_decoded = decoded(SEL_COUNTER, CNT_GRANTS, 1'b1);
+      REG_CNT_GRANTED_BYTES[11:2]: global_decoded = decoded(SEL_COUNTER, CNT_GRANTED_BYTES, 1'b1);
+      REG_CNT_CNPS[11:2]: global_decoded = decoded(SEL_COUNTER, CNT_CNPS, 1'b1);
+      REG_CNT_LOSSES[11:2]: global_decoded = decoded(SEL_COUNTER, CNT_LOSSES, 1'b1);
+      REG_CNT_TIMEOUTS[11:2]: global_decoded = decoded(SEL_COUNTER, CNT_TIMEOUTS, 1'b1);
+      REG_CNT_FEEDBACK_DROPS[11:2]: global_decoded = decoded(SEL_COUNTER, CNT_FEEDBACK_DROPS, 1'b1);
+      REG_CNT_CUTS[11:2]: global_decoded = decoded(SEL_COUNTER, CNT_CUTS, 1'b1);
+      REG_CNT_PATHS_DOWN[11:2]: global_decoded = decoded(SEL_COUNTER, CNT_PATHS_DOWN, 1'b1);
+      REG_PERIOD[11:2]: global_decoded = decoded(SEL_PARAM, PARAM_PERIOD, 1'b0);
+      REG_RATE_MIN[11:2]: global_decoded = decoded(SEL_PARAM, PARAM_RATE_MIN, 1'b0);
+      REG_LINE_RATE[11:2]: global_decoded = decoded(SEL_PARAM, PARAM_LINE_RATE, 1'b0);
+      REG_BURST[11:2]: global_decoded = decoded(SEL_PARAM, PARAM_BURST, 1'b0);
+      REG_RATE_AI[11:2]: global_decoded = decoded(SEL_PARAM, PARAM_RATE_AI, 1'b0);
+      REG_RATE_HAI[11:2]: global_decoded = decoded(SEL_PARAM, PARAM_RATE_HAI, 1'b0);
+      REG_RATE_INIT[11:2]: global_decoded = decoded(SEL_PARAM, PARAM_RATE_INIT, 1'b0);
+      REG_ALPHA_SHIFT[11:2]: global_decoded = decoded(SEL_PARAM, PARAM_ALPHA_SHIFT, 1'b0);
+      REG_RECOVERY_STEPS[11:2]: global_decoded = decoded(SEL_PARAM, PARAM_RECOVERY_STEPS, 1'b0);
+      REG_BYTE_SHIFT[11:2]: global_decoded = decoded(SEL_PARAM, PARAM_BYTE_SHIFT, 1'b0);
+      REG_HOLD_TICKS[11:2]: global_decoded = decoded(SEL_PARAM, PARAM_HOLD_TICKS, 1'b0);
+      REG_STATE_SELECT[11:2]: global_decoded = decoded(SEL_SELECT, '0, 1'b0);
+      REG_STATE_UNSENT[11:2]: global_decoded = decoded(SEL_STATE, INDEX_W'(STATE_UNSENT), 1'b1);
+      REG_STATE_SEQUENCE[11:2]: global_decoded = decoded(SEL_STATE, INDEX_W'(STATE_SEQUENCE), 1'b1);
+      REG_STATE_RATE_CURRENT[11:2]: global_decoded = decoded(SEL_STATE, INDEX_W'(STATE_RATE_CURRENT), 1'b1);
+      REG_STATE_RATE_TARGET[11:2]: global_decoded = decoded(SEL_STATE, INDEX_W'(STATE_RATE_TARGET), 1'b1);
+      REG_STATE_ALPHA[11:2]: global_decoded = decoded(SEL_STATE, INDEX_W'(STATE_ALPHA), 1'b1);
+      REG_STATE_TOKENS[11:2]: global_decoded = decoded(SEL_STATE, INDEX_W'(STATE_TOKENS), 1'b1);
+      REG_STATE_PATH[11:2]: global_decoded = decoded(SEL_STATE, INDEX_W'(STATE_PATH), 1'b1);
+      REG_STATE_BYTES[11:2]: global_decoded = decoded(SEL_STATE, INDEX_W'(STATE_BYTES), 1'b1);
+      default: global_decoded = decoded(SEL_NONE, '0, 1'b0);
     endcase
-  endfunction
+  end
 
   always_comb begin
     if (apb_paddr[11:10] == FLOW_GROUP) begin
@@ -236,7 +237,7 @@ module frb_cc_regs
         default: decode.sel = SEL_NONE;
       endcase
     end else begin
-      decode = global_decode(word);
+      decode = global_decoded;
     end
   end
 
