@@ -7,14 +7,17 @@ splits its ways into eight run-time partitions, stashes sampled packet
 headers from a stream into a ring of cache lines, and runs clean, invalidate
 and zero commands by partition or address range.
 
-The repository also holds the first companion block of the cache, an
-in-network reduction engine that is used on its own (section Reduction
-engine). It shares only the generic FIFO and RAM wrappers with the cache.
+The repository also holds two companion blocks of the cache, each used on
+its own: an in-network reduction engine (section Reduction engine) and a
+multipath congestion-control and pacing engine (section Congestion-control
+engine). They share only the generic FIFO, RAM wrappers and arbiter with the
+cache and with each other.
 
-This is release 1.1. It contains both blocks with every feature below.
-Section Release 1.1 says how the reduction engine was signed off, section
-Release 1.0 how the cache was, and both say which checks were not run or did
-not pass. The cache's RTL is the same as in release 1.0.
+This is release 1.2. It contains the three blocks with every feature below.
+Section Release 1.2 says how the congestion-control engine was signed off,
+section Release 1.1 how the reduction engine was and section Release 1.0 how
+the cache was, and each says which checks were not run or did not pass. The
+RTL of the cache and of the reduction engine is the same as in release 1.1.
 
 ```
  s0_axi ─► ingress 0 ─ tracker 0 ─┐              ┌─ slice 0 ─┐
@@ -57,26 +60,61 @@ layout settings in `pnr/`.
 The continuous-integration run, `.ci/run`, installs what it needs and calls
 
 ```
-make lint elab mutants formal coverage test
+make lint elab
+make formal &
+make mutants coverage test
 ```
+
+with the formal proofs running beside the other three targets, and fails
+when any of them fails.
 
 | Target | What it does |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on the full-size block, on the 64-set layout size and on the reduction engine |
+| `make lint` | Verilator `-Wall` and slang on the full-size block, on the 64-set layout size and on each of the two engines |
 | `make test` | Every self-checking test in `dv/*/tests.txt` and `dv/unit/*/tests.txt`, in the simulator and then in Verilator, with assertions on and a random start state; tests in `dv/known_failures.txt` are reported as expected failures |
-| `make elab` | Synthesis reads the whole design, and the reduction engine, and fails on a latch, a combinational loop, or an undriven or multiply driven net |
-| `make formal` | SymbiYosys proofs of `formal/*.sby` at small sizes. Seven are full proofs (FIFO order, write-back buffer order and ownership, maintenance completion order and start bound, walker drain, one coalescing-buffer entry a line, one MSHR a line, the op pool's issue wait bound) and four are bounded checks, each with its depth (no array read of a line that a dirty buffer entry holds, the order tracker's per-ID read order, MSHR replay order, op pool order). Three more are full proofs of the reduction engine (the accumulator's write queue and bypasses, the slot table's decision and bypass, and the wait bounds of the accumulator's head op and the slot table's input). The proofs run side by side, up to `JOBS` at once. Any failed, timed-out or undecided proof fails |
+| `make elab` | Synthesis reads the whole design and each engine, and fails on a latch, a combinational loop, or an undriven or multiply driven net |
+| `make formal` | SymbiYosys proofs of `formal/*.sby` at small sizes. Seven are full proofs (FIFO order, write-back buffer order and ownership, maintenance completion order and start bound, walker drain, one coalescing-buffer entry a line, one MSHR a line, the op pool's issue wait bound) and four are bounded checks, each with its depth (no array read of a line that a dirty buffer entry holds, the order tracker's per-ID read order, MSHR replay order, op pool order). Three more are full proofs of the reduction engine (the accumulator's write queue and bypasses, the slot table's decision and bypass, and the wait bounds of the accumulator's head op and the slot table's input), and five are full proofs of the congestion-control engine (the tick schedule, grant legality, the scheduler's readiness and round-robin progress, and the pipeline's one-event-a-flow interlock). The proofs run side by side, up to `JOBS` at once. Any failed, timed-out or undecided proof fails |
 | `make mutants` | Runs the deliberate test bugs of `dv/mutants/mutants.tsv`, each on a copy of `rtl/`, against its test. Each block may have two surviving rows waived, with the reasons in `dv/mutants/waivers.txt` |
-| `make coverage` | Runs every test of `make test` in Verilator with line, branch and user coverage and every flop started at zero, then reports, for each block, the covered points of each file in `rtl/` and `rtl/reduce/` and the hits of every cover point of the checkers in `rtl/chk/` and `rtl/reduce/chk/` (in `build/coverage/`). It fails when a block is below 90% line or branch coverage, and when a cover point of *Fribourg-LLC test plan* or *Fribourg-LLC reduction engine test plan*, section Cover points, is missed or missing. Exclusions and their reasons are in `dv/coverage_waivers.txt` |
-| `make synth` | Full-size synthesis to ASAP7 with the SRAM macros: flops per slice and per block, worst paths (in `build/synth/`), then the reduction engine's synthesis (`make synth-reduce`, in `build/synth/reduce/`) |
+| `make coverage` | Runs every test of `make test` in Verilator with line, branch and user coverage and every flop started at zero, then reports, for each block, the covered points of each file in `rtl/`, `rtl/reduce/` and `rtl/cc/` and the hits of every cover point of the checkers in `rtl/chk/`, `rtl/reduce/chk/` and `rtl/cc/chk/` (in `build/coverage/`). It fails when a block is below 90% line or branch coverage, and when a cover point of *Fribourg-LLC test plan*, *Fribourg-LLC reduction engine test plan* or *Fribourg-LLC congestion-control engine test plan*, section Cover points, is missed or missing. Exclusions and their reasons are in `dv/coverage_waivers.txt` |
+| `make synth` | Full-size synthesis to ASAP7 with the SRAM macros: flops per slice and per block, worst paths (in `build/synth/`), then the reduction engine's synthesis (`make synth-reduce`, in `build/synth/reduce/`) and the congestion-control engine's (`make synth-cc`, in `build/synth/cc/`) |
 | `make gls` | Runs the tests of `dv/top/tests_gls.txt` on the netlist of `make synth`, from unknown start values, with the macro models and the PDK's cell models and no delays, and checks that the control outputs are known from reset on (in `build/gls/`). It synthesizes first when the netlist is missing or older than its inputs |
 | `make gls-reduce` | The same for the reduction engine: the tests of `dv/reduce/tests_gls.txt` on the netlist of `make synth-reduce` (in `build/gls/reduce/`) |
 | `make pnr` | Layout of one slice at 64 KiB: synthesis, place and route at both corners, the sign-off check and the equivalence check of the routed netlist (in `build/pnr/`; not part of CI) |
 | `make pnr-reduce` | Layout of the whole reduction engine at full size, with the same steps (in `build/pnr-reduce/`; not part of CI) |
+| `make gls-cc` | The same as `make gls-reduce` for the congestion-control engine: the tests of `dv/cc/tests_gls.txt` on the netlist of `make synth-cc` (in `build/gls/cc/`) |
+| `make pnr-cc` | Layout of the whole congestion-control engine at full size, with the same steps (in `build/pnr-cc/`; not part of CI) |
 | `make model` | Model-checks the four Murphi models in `model/`, two of the cache and two of the reduction engine (needs the Debian package `rumur`; not part of CI) |
 
 The tools behind each step and their versions are described in
 `tools/README.rst`.
+
+## Release 1.2
+
+Release 1.2 adds the congestion-control engine, built, tested at its own top
+and signed off as below. The cache and the reduction engine are unchanged.
+Each check was run on the RTL of this release, and the continuous-integration
+run was made on a fresh clone with an empty HOME. The commits after it change
+only documents.
+
+| Check | Make target | Result |
+|---|---|---|
+| Continuous integration, empty HOME | `.ci/run` | passes: lint, elab, 100 test bugs (96 killed, 4 waived), 19 formal checks, coverage of the three blocks and 287 tests in both simulators (572 of 574 runs pass, `top_fill_bandwidth` fails as listed), in 33 min on 8 cores |
+| Synthesis of the engine, flop limit and timing estimate | `make synth-cc` | passes |
+| Netlist tests of the engine and known outputs from an unknown start | `make gls-cc` | passes, 28 of 28 tests |
+| Layout of the whole engine, both corners, routing and DRC | `make pnr-cc` | passes, at the first attempt |
+| Equivalence of the routed engine with its RTL | `make pnr-cc` | proved |
+
+These sign-off checks of the engine were not run or did not pass:
+
+* The routed netlist has not been simulated. The gate-level tests run the
+  synthesized netlist without delays.
+* The refill arithmetic is checked by the refill checker's assertions in
+  every test, and is not proved (see Known issues). The five proofs of the
+  engine are full proofs.
+* The cache's and the reduction engine's layouts, gate-level runs and
+  full-size synthesis were not run again, because their RTL has not changed
+  since release 1.1. Their lint, elaboration, tests, coverage, formal proofs
+  and deliberate test bugs are part of the continuous-integration run above.
 
 ## Release 1.1
 
@@ -295,6 +333,92 @@ and `make pnr-reduce-eq`.
 | Equivalence of the routed netlist with the RTL | proved | proved | `make pnr-reduce` |
 | Run time of the flow, 4 cores of a shared 8-core machine | none set | 166 s | `make pnr-reduce` |
 
+## Congestion-control engine
+
+The congestion-control engine paces a sender's packets over up to four
+network paths a flow. The transport rings a doorbell with the bytes a flow
+has to send, and the engine answers with grants, each of which lets it send
+one packet of the flow on a named path, with its length, byte sequence and
+decision time. Every path is paced by a token bucket at its own rate, and in
+DCQCN mode each path's rate follows the receiver's congestion feedback, with
+the paths of a flow coupled so that together they stay within the flow's
+maximum. A path reported as timed out gets no packets until its hold-down
+has passed. Its top is `frb_cc`, on one 400 MHz clock.
+
+```
+ db ─► doorbell intake ─┐                                 ┌─► grant FIFO ─► gr
+ tick walker ───────────┼─► event pipeline ─► flow state ──┤
+ scheduler ─────────────┘   (refill, decide,  (3 RAMs)     └─► scheduler
+ fb ─► feedback flags ─────► rate datapath at ticks)
+ apb ─► registers (parameters, flows, state reads, counters) ──► irq
+```
+
+| Feature | Detail |
+|---|---|
+| Ports | AXI4-Stream doorbells (64 bits), feedback (16 bits, never stalled) and grants (128 bits), APB4 registers with wait states for flow accesses, level interrupt |
+| Flows | 64 flows, each with 1 to 4 paths, an MSS of 64 to 9,216 bytes, a maximum rate and DCQCN or fixed-rate mode; byte streams with 32-bit unsent counts and sequences |
+| Pacing | A token bucket a path in exact fixed point (8.12 bytes a cycle), refilled to each grant's decision time and capped at a global burst; a grant goes to the eligible path with the most tokens; round-robin among ready flows |
+| Rate control | Ticks on a fixed schedule of one period (2^10 to 2^17 cycles) for every flow; CNP and LOSS cuts with alpha, fast recovery, additive and hyper increase, time-out with hold-down and recovery, the coupled limit with signed headroom and a rotating first path |
+| Ordering | A doorbell is applied before every grant of its flow decided eight cycles or more after it is taken; feedback taken two cycles before a tick or earlier is applied by it |
+| Errors | Doorbells and feedback for disabled flows, of zero bytes, past 2^32 - 1 unsent bytes, for a path beyond K or of the reserved kind are dropped and counted; refused register writes answer PSLVERR |
+| Registers | Global parameters, per-flow configuration, enable and status, per-path state reads, ten counters, interrupt; C header `sw/frb_cc_regs.h` |
+
+The specification is `doc/cc_interface.rst`, the microarchitecture
+`doc/cc_architecture.rst` and the test plan `doc/cc_test_plan.rst`. The
+review of the engine's plan is a section of `doc/design_review.rst`. The RTL
+is in `rtl/cc/` (`rtl/frb_cc.f` lists it with the shared FIFO, RAM wrappers
+and arbiter), its bound checkers in `rtl/cc/chk/`, the top-level testbench in
+`dv/cc/`, its C reference model in `dv/model/`, and the unit testbenches of
+the rate datapath, the scheduler, the tick walker and the register header,
+and the model's own tests, in `dv/unit/cc_*/`. The engine has no protocol
+model, because it keeps no coherence or link protocol.
+
+### Results of the congestion-control engine
+
+| Measure | Limit or target | Result | Make target |
+|---|---|---|---|
+| Grant rate, sixteen ready flows, fixed mode, rates at the top, MSS 64, doorbells and feedback each every eight cycles | at least one grant every two cycles | 0.922 grants a cycle (`cc_perf_many`) | `make test` |
+| Grant rate, one flow alone | at least one grant every eight cycles | one every 7.07 cycles at K = 4 and 7.02 at K = 1 (`cc_perf_one`) | `make test` |
+| Pacing, 64 flows of four paths at mixed rates in fixed mode, 100,000 cycles | each path at least 99% of rate x interval, and below rate x interval + burst + MSS over any interval | lowest path 100.03%, least room under the bound 95 bytes (`cc_perf_pacing`) | `make test` |
+| Grant latency, engine idle, doorbell taken to `gr_tvalid` | at most 24 cycles | 14 cycles, the worst of 40 doorbells (`cc_latency`) | `make test` |
+| Flops outside macros | under 6,000 | 5,583 | `make synth-cc` |
+| Worst setup slack at 400 MHz, slow corner, synthesis layout estimate | not negative | +7.7 ps | `make synth-cc` |
+| Line and branch coverage of `rtl/cc/` | at least 90% | 100% of 332 lines (3 waived), 99.7% of 342 branches (the byte counter's saturation is not reached) | `make coverage` |
+| Cover points of the engine's test plan | every one hit | 39 of 39 hit | `make coverage` |
+| Formal proofs of the engine at small sizes | every one proved, none bounded or undecided | 5 of 5 proved by k-induction: `cc_tick`, `cc_grant_legal`, `cc_progress`, `cc_ready`, `cc_interlock` | `make formal` |
+| Deliberate test bugs of the engine | every one killed, at most two waived | 28 of 30 killed, 2 survived and waived (rows 73 and 80, reasons in `dv/mutants/waivers.txt`) | `make mutants` |
+
+### Layout of the congestion-control engine
+
+`make pnr-cc` lays out the whole engine at full size (64 flows of four paths)
+with its 13 register-file macros. The engine is synthesized on its own and
+taken through the stock OpenROAD-flow-scripts flow on the router, from
+`pnr/cc/config.mk` and `pnr/cc/frb_cc.sdc`, at 2,500 ps and at the slow (WC)
+and fast (BC) ASAP7 corners, with the sign-off and equivalence checks of the
+other layouts. Every data port has a late and an early delay (40% of the
+period late, 50 ps early at the inputs and 0 ps at the outputs) against the
+engine's own clock. The reset is not timed to the flops, and the SDC file
+gives the reason, while its paths to `db_tready` and `fb_tready` are timed.
+You can run the steps alone with `make pnr-cc-synth`, `make pnr-cc-flow`,
+`make pnr-cc-check` and `make pnr-cc-eq`. `make gls-cc` runs every test of
+`dv/cc/tests.txt` on the synthesized netlist.
+
+| Measure | Limit or target | Result | Make target |
+|---|---|---|---|
+| Core area | none set | 16,131 µm² (127.1 x 126.9 µm) | `make pnr-cc` |
+| Utilization of the core by cells and macros | none set | 52.2% (5,377 µm² of cells, 3,043 µm² of macros) | `make pnr-cc` |
+| Standard cells, without fill, tap and end cells | none set | 38,563, of which 1,019 are hold buffers | `make pnr-cc` |
+| Macros | none set | 13 `fakeregfile_64x64` | `make pnr-cc` |
+| Setup slack, slow corner (WC), worst and total | not negative | +186.7 ps, 0 ps | `make pnr-cc` |
+| Hold slack, slow corner (WC), worst and total | not negative | +66.3 ps, 0 ps | `make pnr-cc` |
+| Setup slack, fast corner (BC), worst and total | not negative | +359.4 ps, 0 ps | `make pnr-cc` |
+| Hold slack, fast corner (BC), worst and total | not negative | +19.3 ps, 0 ps | `make pnr-cc` |
+| Router DRC violations | none | 0 | `make pnr-cc` |
+| Unrouted nets | none | 0 of 42,023 signal nets | `make pnr-cc` |
+| Equivalence of the routed netlist with the RTL | proved | proved | `make pnr-cc` |
+| Run time of the flow, 4 cores of a shared 8-core machine | none set | 146 s | `make pnr-cc` |
+| Netlist tests passing, and unknown control outputs in and after reset | every one, none | 28 of 28, none (35,057 cells) | `make gls-cc` |
+
 ## Known issues
 
 - `top_fill_bandwidth` fails: fills reach 12.3 GB/s against the required 16 GB/s, because the 256-bit memory read channel caps fills at 12.8 GB/s at 400 MHz.
@@ -313,7 +437,7 @@ and `make pnr-reduce-eq`.
 - The protocol models leave out partial writes, STASH, ZERO, lane arithmetic, the engines, maintenance by way and more than one set, and the message model has no full-line write (*Fribourg-LLC protocol models*).
 - The slice checkers read internal signals of the units by name in their binds, so renaming such a signal breaks the build. The maintenance checker does not watch bit 8 of `MAINT_END_HI`, and the order-tracker checker watches one visit a slot at a time.
 - The slice testbench alone did not see a planted fill read of a line allocated by a STASH; only the slice checker's `a_no_fill_read` did.
-- `.ci/run` took 34 minutes on 8 cores for this release, above the half hour aimed at. Coverage and the tests each build the testbenches in Verilator and run every test, and together take about 20 minutes of it.
+- `.ci/run` took 33 minutes on 8 cores for release 1.2 (34 for release 1.1 with two blocks), above the half hour aimed at. The formal proofs now run beside the deliberate test bugs, coverage and tests, but coverage and the tests each build the testbenches in Verilator and run every test, and together take about 20 minutes of it.
 - Reduction engine: P = 1 parts on slots equal modulo 4, each on its own row, need one read and one write of one single-port bank each, so a backlog of them drains at 0.603 slots a cycle (`reduce_accum_rate`, slots 33, 37, 41 and 45 in turn), against one slot a cycle on neighbouring slots. The same parts on two slots of one bank in random order run at 0.900. Only a bank arrangement that lets a read and a write meet would lift this (*Fribourg-LLC design review*, row M2).
 - Reduction engine: the routed netlist has not been simulated, and the gate-level tests run the synthesized netlist without delays. The synthesis layout estimate leaves +14.3 ps at 400 MHz, and -48.7 ps before wide nets are buffered, on a path in the accumulator from the operand select to the W register. The layout itself meets the clock with +315.6 ps.
 - Reduction engine: the layout times the ports against the engine's own clock, with 50 ps of early input delay, and the router adds about 3,400 hold buffers (about 11% of the cells) to meet it. The real margins depend on the logic beside the engine. The reset port is not timed, so recovery and removal at the engine's flops are not checked. Sign-off relies on the router's DRC count, and no separate layout DRC was run.
@@ -324,3 +448,12 @@ and `make pnr-reduce-eq`.
 - Reduction engine: the rule that an enable clears `CLEAN` of the overlapping jobs cannot be seen at the ports, because a job can be enabled only while it is clean, and the CLEAR that made it clean has already cleared the overlapping jobs.
 - Reduction engine: the slot protocol model leaves out the CLEAR walk, enable and disable, malformed packets, N = 1 and other slots, and the accumulator model leaves out the packet buffer, the lane arithmetic, slots beyond 0 to 2 and version 1 of slots 1 and 2 (a model with slots 0 to 3 passed in 354 s, over the five-minute limit) (*Fribourg-LLC reduction engine protocol models*).
 - Reduction engine: no cover point shows a backlog draining at full rate, which only `reduce_backlog_drain` and `reduce_accum_rate` measure. The count of reads that meet a queued write of their bank in `reduce_accum_random_*` is derived from the op stream, not seen in the design, and its floor of 3 is low.
+- Congestion-control engine: attempts of a flow are held while a doorbell of the flow waits in the intake, which is what bounds the doorbell window. A flow that gets a doorbell every six cycles or so can therefore go more than a hundred cycles without a grant (121 cycles were seen in `cc_smoke`), and is then served only by its doorbells' own passes. The plan sets no figure for this case, and `cc_smoke` counts a flow as ready again only eight cycles after its last doorbell.
+- Congestion-control engine: a doorbell's own pass whose queue head has waited may still grant a whole MSS, which is the same with or without later doorbells. Within one MSS of 2^32 unsent bytes, such a grant can come before an older doorbell is applied, and that doorbell's overflow drop can then differ from the order the model assumes. No test reaches unsent counts that high under traffic.
+- Congestion-control engine: two deliberate test bugs are waived. Row 73 changes the reset value of a flop that is read only after it has been loaded, which was argued by reading, not proved by the equivalence checker. Row 80 delays an enable beside a running tick by one cycle, within the interface's bound, so no test judged by the specification can see it; it is not equivalent.
+- Congestion-control engine: the byte counter's saturation at 2^26 - 1 is not reached by any test (one branch of 342).
+- Congestion-control engine: the model cannot check that a grant decided four cycles or more before a disable completes actually leaves, nor the round-robin order. It accepts either value of a counter or interrupt bit for 64 cycles after its event, so the rule that an event meeting a clearing write keeps the bit set is only partly checked. The 32-bit time counter's wrap is exercised in the unit testbenches of the tick walker and the scheduler only.
+- Congestion-control engine: the pacing test opens each path's 100,000-cycle window at the path's first grant. With a window at an arbitrary start, the slowest paths (about 13 grants in the window) would read about 97% even when paced exactly.
+- Congestion-control engine: the formal proofs restate the checkers' assertions as immediate assertions in their wrappers, because the proof front end does not read the checkers' concurrent assertions, and the match was checked by reading. The refill arithmetic (`a_refill` and `a_take` of the refill checker) is not proved: its k-induction ran out of time at 400 s with two solvers. `cc_interlock` cuts the flow-state RAMs out, so every read is free except that a row's path count is legal.
+- Congestion-control engine: the synthesis layout estimate leaves +7.7 ps at 400 MHz. Before wide nets are buffered, synthesis reports -254 ps, on the path from the tick walker's lock flow through the event pipeline's issue to its first stage and the head RAM's read address.
+- Congestion-control engine: `db_tready` and `fb_tready` follow `rst_n` directly so that they are high in cycle 0, which puts a timed path from the reset port to two outputs. Recovery and removal at the engine's flops are not checked, and the routed netlist has not been simulated: the netlist tests run the synthesized netlist without delays. The 50 ps early input delay costs about 1,000 hold buffers, and the real margins depend on the logic beside the engine. Sign-off relies on the router's DRC count.
