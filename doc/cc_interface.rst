@@ -609,57 +609,57 @@ Summary
      - ``PERIOD``
      - RW
      - 0x0000000C
-     - P, the tick period 2^P cycles, 10 to 17
+     - P in bits 4:0, the tick period 2^P cycles, 10 to 17
    * - 0x044
      - ``RATE_MIN``
      - RW
      - 0x00000100
-     - Minimum rate, 1 to ``LINE_RATE``
+     - Minimum rate in bits 19:0, 1 to ``LINE_RATE``
    * - 0x048
      - ``LINE_RATE``
      - RW
      - 0x000FFFFF
-     - Line rate, ``RATE_MIN`` to 2^20 - 1
+     - Line rate in bits 19:0, ``RATE_MIN`` to 2^20 - 1
    * - 0x04C
      - ``BURST``
      - RW
      - 0x00004000
-     - Burst size in bytes, 64 to 65,535
+     - Burst size in bytes in bits 15:0, 64 to 65,535
    * - 0x050
      - ``RATE_AI``
      - RW
      - 0x00000400
-     - Additive increase step, 0 to 2^20 - 1
+     - Additive increase step in bits 19:0, 0 to 2^20 - 1
    * - 0x054
      - ``RATE_HAI``
      - RW
      - 0x00002000
-     - Hyper increase step, 0 to 2^20 - 1
+     - Hyper increase step in bits 19:0, 0 to 2^20 - 1
    * - 0x058
      - ``RATE_INIT``
      - RW
      - 0x000FFFFF
-     - Rate at enable in DCQCN mode, 1 to 2^20 - 1
+     - Rate at enable in DCQCN mode in bits 19:0, 1 to 2^20 - 1
    * - 0x05C
      - ``ALPHA_SHIFT``
      - RW
      - 0x00000004
-     - G, with g = 2^-G, 1 to 10
+     - G in bits 3:0, with g = 2^-G, 1 to 10
    * - 0x060
      - ``RECOVERY_STEPS``
      - RW
      - 0x00000005
-     - F, 1 to 14
+     - F in bits 3:0, 1 to 14
    * - 0x064
      - ``BYTE_SHIFT``
      - RW
      - 0x00000011
-     - B = 2^BYTE_SHIFT bytes, 6 to 24
+     - ``BYTE_SHIFT`` in bits 4:0, B = 2^BYTE_SHIFT bytes, 6 to 24
    * - 0x068
      - ``HOLD_TICKS``
      - RW
      - 0x00000004
-     - Ticks a timed-out path stays down, 1 to 255
+     - Ticks a timed-out path stays down in bits 7:0, 1 to 255
    * - 0x080
      - ``STATE_SELECT``
      - RW
@@ -696,8 +696,9 @@ Every other address in the 4 KiB space is unmapped.
 Global parameters
 -----------------
 
-Each parameter register holds one field in its low bits, with the range
-given in the summary. A write outside the range is refused.
+Each parameter register holds one field in its low bits, with the bits and
+the range given in the summary. The range is checked on the field, and the
+bits above it are reserved. A write outside the range is refused.
 
 ``PERIOD``, ``RATE_MIN``, ``LINE_RATE`` and ``BURST`` set the time base and
 the limits that every enabled flow relies on, so a write to any of them is
@@ -847,7 +848,8 @@ and the completing cycle of the read.
      - Byte counter in bits 25:0
 
 After reset every flow's state reads zero. A flow keeps its state when it
-is disabled, until it is enabled again.
+is disabled, until it is enabled again. The tokens of its up paths go on
+refilling at Rc up to ``BURST``.
 
 Performance
 ===========
@@ -875,4 +877,5 @@ performance tests.
        every eight cycles and all together less than one every two cycles
    * - Grant latency
      - At most 24 cycles from a doorbell taken to its first grant on
-       ``gr_tvalid``, with the engine idle and tokens available
+       ``gr_tvalid``, with no doorbell, pass or grant of another flow in the
+       engine, at any offset from the flow's own tick, and tokens available

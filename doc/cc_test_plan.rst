@@ -610,11 +610,10 @@ Known issues
 
 * The testbench checks that grants decided up to four cycles before a
   disable leave only through the model.
-* Reserved bits are tested only on registers whose field width follows from
-  the specification (the rates, ``BURST``, ``HOLD_TICKS`` and the flow
-  registers). For ``PERIOD``, ``ALPHA_SHIFT``, ``RECOVERY_STEPS`` and
-  ``BYTE_SHIFT`` the width is not given, so only values that are out of
-  range in any width are written.
+* Reserved bits are tested on the rates, ``BURST``, ``HOLD_TICKS`` and the
+  flow registers. For ``PERIOD``, ``ALPHA_SHIFT``, ``RECOVERY_STEPS`` and
+  ``BYTE_SHIFT`` only values that are out of range in any field width are
+  written, so the reserved bits above their fields are not tested.
 * ``cc_errors`` sweeps a clearing write of ``IRQ_STATUS`` against a
   doorbell drop and requires the bit to read set up to some offset and
   clear after it. The event follows its cause by a latency that the ports

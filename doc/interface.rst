@@ -315,9 +315,9 @@ Beyond AXI, the block gives these guarantees about the data:
 Outstanding transactions
 ------------------------
 
-A port holds up to 32 read line visits and up to 16 write bursts at a time,
-and backpressures its AR or AW channel beyond that. An AtomicLoad, AtomicSwap
-or AtomicCompare takes one read visit and one write burst.
+A port takes at least 32 read line visits and 16 write bursts before it
+backpressures its AR or AW channel. An AtomicLoad, AtomicSwap or
+AtomicCompare takes one read visit and one write burst.
 
 Read hit latency
 ----------------
@@ -496,6 +496,8 @@ APB4 and interrupt
 Every access completes without wait states, except an access to
 ``SLOT_DATA``, which may take wait states. APB accesses are served during the
 tag walk that follows reset. ``apb_pready`` is low while ``rst_n`` is low.
+An access reads, and a write is checked against, the state in the cycle in
+which it completes.
 
 On a write, a byte whose ``apb_pstrb`` bit is low keeps its old value. A
 write that is refused sets ``apb_pslverr`` and changes nothing at all: no
