@@ -14,3 +14,4 @@ rtl/reduce/chk/frb_reduce_slots_chk.sv
 rtl/reduce/chk/frb_reduce_accum_chk.sv
 rtl/reduce/chk/frb_reduce_egress_chk.sv
 rtl/reduce/chk/frb_reduce_regs_chk.sv
+rtl/reduce/chk/frb_reduce_chk.sv
