@@ -330,8 +330,10 @@ A job is ``BUSY`` from the cycle after the header of one of its packets is
 taken while it is enabled until that packet has left the engine: dropped,
 written into the slot state with no output packet, or sent with the last beat
 of its output packet taken. ``BUSY`` clears within 16 cycles of the last such
-event when nothing else of the job is in flight. A packet of a job that is not
-enabled never makes it busy.
+event when nothing else of the job is in flight. A contribution that sends no
+packet has left the engine, and the counters show it, within 84 cycles of the
+later of its last beat and the departure of the packet ahead of it. A packet
+of a job that is not enabled never makes it busy.
 
 Register map
 ============
@@ -357,8 +359,9 @@ and a write that is taken changes the state at the end of its access cycle.
 Events of the setup and access cycles take effect after the check. Because ``BUSY`` and the end of a walk follow the
 engine's internal timing, a write made while a job's ``BUSY`` or
 ``CLEARING`` may be about to fall can be taken or refused. The counters
-move a few cycles after the packet that they count, so compare them only
-while the engine is idle.
+move a few cycles after the packet that they count, and section Ordering
+bounds that delay for a contribution that sends no packet. Compare them
+only while the engine is idle.
 
 Reserved bits read zero and ignore writes without an error. ``irq`` is high
 while any bit is set in both ``IRQ_STATUS`` and ``IRQ_ENABLE``. A status bit is

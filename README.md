@@ -444,7 +444,8 @@ You can run the steps alone with `make pnr-cc-synth`, `make pnr-cc-flow`,
 - Reduction engine: one deliberate test bug is waived as equivalent (row 50, reason in `dv/mutants/waivers.txt`). Row 59 was waived before the bank map changed and is now killed by `reduce_accum_two_bank_queue`, the only test that fills the write queue with beats of two banks.
 - Reduction engine: the formal proofs run at reduced sizes. `reduce_wq` and `reduce_progress` take ops on slots 0 to 3 only (so their first beats lie in all four banks), compare two data bits of one watched row and leave the lane ALU's output free. `reduce_slots` uses two jobs with fixed, disjoint configurations and assumes that no descriptor reads the row that the walker clears, which is weaker than the register rule it stands for. `reduce_wq` took 145 to 185 s in the runs made, of its 600 s time limit.
 - Reduction engine: the slot checker's count and one-RESULT-a-chunk assertions cover only rows whose last CLEAR was for the job that uses them, and the accumulator checker's newest-value assertion covers only rows written since reset.
-- Reduction engine: the reference model takes a part with no output packet to leave 10 cycles after the packet ahead of it, a figure the specification does not give, and these delays add up over a stream, so after a long stream the model accepts either value of `BUSY`, the counters and the end of a walk for several thousand cycles. It accepts either answer of a register write while `BUSY` or `CLEARING` may be falling, and `reduce_walk_beside_traffic` bounds a walk under traffic at 10 cycles a slot, its own figure. `reduce_walk_order` relies on a walk of 40 slots still running after three more CLEAR writes, while the specification gives no lower bound for a walk. No test makes a status event and a write of one to its bit meet in one cycle.
+- Reduction engine: the reference model takes a part with no output packet to leave 10 cycles after the packet ahead of it, well inside the specification's bound of 84 cycles, and these delays add up over a stream, so after a long stream the model accepts either value of `BUSY`, the counters and the end of a walk for several thousand cycles. It accepts either answer of a register write while `BUSY` or `CLEARING` may be falling, and `reduce_walk_beside_traffic` bounds a walk under traffic at 10 cycles a slot, its own figure. `reduce_walk_order` relies on a walk of 40 slots still running after three more CLEAR writes, while the specification gives no lower bound for a walk. No test makes a status event and a write of one to its bit meet in one cycle.
+- Reduction engine: the bound of 84 cycles within which a contribution that sends no packet leaves and its counter moves was derived by hand from the ingress buffer, the accumulator's issue and hold rules and the write queue, and is not proved. The engine checker's `a_no_packet_leave` asserts it in every test, where the longest seen is 31 cycles; a throwaway stress bench, not kept in the repository, with three RESULTs held behind a stalled output and 32 parts on one bank reached 66 cycles, and no test of the suite comes near the bound.
 - Reduction engine: the rule that an enable clears `CLEAN` of the overlapping jobs cannot be seen at the ports, because a job can be enabled only while it is clean, and the CLEAR that made it clean has already cleared the overlapping jobs.
 - Reduction engine: the slot protocol model leaves out the CLEAR walk, enable and disable, malformed packets, N = 1 and other slots, and the accumulator model leaves out the packet buffer, the lane arithmetic, slots beyond 0 to 2 and version 1 of slots 1 and 2 (a model with slots 0 to 3 passed in 354 s, over the five-minute limit) (*Fribourg-LLC reduction engine protocol models*).
 - Reduction engine: no cover point shows a backlog draining at full rate, which only `reduce_backlog_drain` and `reduce_accum_rate` measure. The count of reads that meet a queued write of their bank in `reduce_accum_random_*` is derived from the op stream, not seen in the design, and its floor of 3 is low.
