@@ -13,8 +13,8 @@
 # Proved by k-induction at depth 3.
 # Checker assertions: a_interlock_stages, a_own_slot_op,
 # a_interlock_active, a_interlock_lock, a_take_flows, a_active_after_take,
-# a_tick_taken, a_age_taken, and a_tick_alone, a_own_single and
-# a_enable_clear_of_tick of the issue checker
+# a_doorbell_pass, a_doorbell_pass_flow, a_tick_taken, a_age_taken, and
+# a_tick_alone, a_own_single and a_enable_clear_of_tick of the issue checker
 
 [options]
 mode prove

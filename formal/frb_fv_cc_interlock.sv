@@ -15,6 +15,7 @@ module frb_fv_cc_interlock
     input access_t                       regs_pipe_access,
     input logic                          doorbell_pipe_valid,
     input doorbell_t                     doorbell_pipe_entry,
+    input logic                          doorbell_pipe_alone,
     input logic                          sched_pipe_attempt_valid,
     input logic          [   FLOW_W-1:0] sched_pipe_attempt_flow,
     input logic          [    FLOWS-1:0] sched_busy,
@@ -354,6 +355,16 @@ module frb_fv_cc_interlock
     if (rst_n)
       assert property (dut.take_flows == (dut.take_s0 ? (FLOWS'(1) << dut.ctl_s0.flow) : '0));
   always @(posedge clk) if (rst_n && past_take_q) assert property (dut.active_q[past_flow_q]);
+
+  // a_doorbell_pass, a_doorbell_pass_flow
+  always @(posedge clk)
+    if (rst_n)
+      assert property ((doorbell_pipe_valid && pipe_doorbell_ready) ==
+          (dut.take_s0 && dut.ctl_s0.doorbell));
+  always @(posedge clk)
+    if (rst_n && dut.take_s0 && dut.ctl_s0.doorbell)
+      assert property ((dut.ctl_s0.flow == doorbell_pipe_entry.flow) &&
+          (dut.ctl_s0.kind inside {PASS_DOORBELL, PASS_REFRESH}));
 
   // a_tick_taken
   always @(posedge clk)

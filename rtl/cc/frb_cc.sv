@@ -34,6 +34,7 @@ module frb_cc
   logic                           doorbell_pipe_valid;
   logic                           pipe_doorbell_ready;
   doorbell_t                      doorbell_pipe_entry;
+  logic                           doorbell_pipe_alone;
   logic    [         FLOWS-1:0]   doorbell_sched_pending;
   logic                           doorbell_regs_taken;
   logic                           doorbell_regs_drop;
@@ -94,6 +95,7 @@ module frb_cc
       .doorbell_pipe_valid   (doorbell_pipe_valid),
       .pipe_doorbell_ready   (pipe_doorbell_ready),
       .doorbell_pipe_entry   (doorbell_pipe_entry),
+      .doorbell_pipe_alone   (doorbell_pipe_alone),
       .doorbell_sched_pending(doorbell_sched_pending),
       .doorbell_regs_taken   (doorbell_regs_taken),
       .doorbell_regs_drop    (doorbell_regs_drop)
@@ -176,6 +178,7 @@ module frb_cc
       .doorbell_pipe_valid      (doorbell_pipe_valid),
       .pipe_doorbell_ready      (pipe_doorbell_ready),
       .doorbell_pipe_entry      (doorbell_pipe_entry),
+      .doorbell_pipe_alone      (doorbell_pipe_alone),
       .sched_pipe_attempt_valid (sched_pipe_attempt_valid),
       .pipe_sched_attempt_ready (pipe_sched_attempt_ready),
       .sched_pipe_attempt_flow  (sched_pipe_attempt_flow),

@@ -14,6 +14,7 @@ module frb_cc_doorbell
     output logic                  doorbell_pipe_valid,
     input  logic                  pipe_doorbell_ready,
     output doorbell_t             doorbell_pipe_entry,
+    output logic                  doorbell_pipe_alone,
     output logic      [FLOWS-1:0] doorbell_sched_pending,
     output logic                  doorbell_regs_taken,
     output logic                  doorbell_regs_drop
@@ -30,6 +31,7 @@ module frb_cc_doorbell
   logic      [DB_QUEUE_DEPTH-1:0] held_q;
   logic      [        SLOT_W-1:0] write_slot_q;
   logic      [        SLOT_W-1:0] read_slot_q;
+  logic      [          SLOT_W:0] held_count;
   logic                           taken_q;
   logic                           drop_q;
 
@@ -48,6 +50,16 @@ module frb_cc_doorbell
   assign doorbell_pipe_valid = held_q[read_slot_q];
   assign doorbell_pipe_entry = slots_q[read_slot_q];
   assign pop = doorbell_pipe_valid && pipe_doorbell_ready;
+
+  // Tell the pipeline when no doorbell waits behind the head
+  always_comb begin
+    held_count = '0;
+    for (int i = 0; i < DB_QUEUE_DEPTH; i++) begin
+      held_count = held_count + (SLOT_W + 1)'(held_q[i]);
+    end
+  end
+
+  assign doorbell_pipe_alone = held_count <= (SLOT_W + 1)'(1);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

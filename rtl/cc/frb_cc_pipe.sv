@@ -27,6 +27,7 @@ module frb_cc_pipe
     input  logic                             doorbell_pipe_valid,
     output logic                             pipe_doorbell_ready,
     input  doorbell_t                        doorbell_pipe_entry,
+    input  logic                             doorbell_pipe_alone,
     input  logic                             sched_pipe_attempt_valid,
     output logic                             pipe_sched_attempt_ready,
     input  logic          [    FLOW_W-1:0]   sched_pipe_attempt_flow,
@@ -269,6 +270,7 @@ module frb_cc_pipe
       .access_open             (access_open),
       .doorbell_pipe_valid     (doorbell_pipe_valid),
       .doorbell_flow           (doorbell_pipe_entry.flow),
+      .doorbell_pipe_alone     (doorbell_pipe_alone),
       .sched_pipe_attempt_valid(sched_pipe_attempt_valid),
       .sched_pipe_attempt_flow (sched_pipe_attempt_flow),
       .grant_pipe_credit       (grant_pipe_credit),
@@ -388,13 +390,13 @@ module frb_cc_pipe
   // Apply a doorbell unless it overflows the unsent bytes
   assign unsent_sum_s1 = {1'b0, seq_rd.unsent} + {1'b0, bytes_s1_q};
   assign overflow_s1 = unsent_sum_s1[UNSENT_W];
-  assign applied_s1 = (ctl_q[1].kind == PASS_DOORBELL) && !overflow_s1;
+  assign applied_s1 = ctl_q[1].doorbell && !overflow_s1;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       overflow_s2_q <= 1'b0;
     end else begin
-      overflow_s2_q <= valid_q[1] && (ctl_q[1].kind == PASS_DOORBELL) && overflow_s1;
+      overflow_s2_q <= valid_q[1] && ctl_q[1].doorbell && overflow_s1;
     end
   end
 

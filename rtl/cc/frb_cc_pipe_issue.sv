@@ -20,6 +20,7 @@ module frb_cc_pipe_issue
     input  logic                 access_open,
     input  logic                 doorbell_pipe_valid,
     input  logic [ FLOW_W-1:0]   doorbell_flow,
+    input  logic                 doorbell_pipe_alone,
     input  logic                 sched_pipe_attempt_valid,
     input  logic [ FLOW_W-1:0]   sched_pipe_attempt_flow,
     input  logic                 grant_pipe_credit,
@@ -41,9 +42,10 @@ module frb_cc_pipe_issue
   localparam int COUNT_W = 4;
 
   // Doorbell and refresh passes bypass the scheduler's pending check. Their
-  // grant is settled when the doorbell head has not waited for the last
-  // DB_QUEUE_DEPTH cycles, because the queue then holds no doorbell old
-  // enough for the doorbell window to require it in the grant.
+  // grant is settled when no doorbell is queued behind the head, which the
+  // pass applies if it is of the pass's flow, or when the head has not waited
+  // for the last DB_QUEUE_DEPTH cycles. Either way the queue holds no doorbell
+  // old enough for the doorbell window to require it in the grant.
   localparam int QUIET = DB_QUEUE_DEPTH;
   localparam int QUIET_W = $clog2(QUIET + 1);
 
@@ -60,11 +62,14 @@ module frb_cc_pipe_issue
   logic [ FLOW_W-1:0]   enable_flow_q;
   logic [ LOCK_W-1:0]   lock_age_q;
   logic                 tick_own;
+  logic                 refresh_slot;
+  logic                 doorbell_refresh;
   logic                 enable_room;
   logic [COUNT_W-1:0]   refresh_count;
   ctl_t                 own_ctl;
   logic                 doorbell_free;
   logic                 slot_free;
+  logic                 doorbell_slot;
   logic                 doorbell_take;
   logic                 attempt_take;
   logic                 turn_doorbell_q;
@@ -91,10 +96,18 @@ module frb_cc_pipe_issue
   // Mark the slots that a running tick or enable owns, which are a tick's
   // paths one a cycle, its refresh pass and an enable's four paths
   assign refresh_count = COUNT_W'(tick_paths) + COUNT_W'(REFRESH_GAP);
+  assign refresh_slot = tick_running_q && !tick_age_q && (tick_count_q == refresh_count);
   assign tick_own = tick_running_q && (tick_age_q || (tick_count_q == COUNT_W'(1)) ||
       ((tick_count_q == COUNT_W'(2)) && (tick_paths > PATHS_W'(2))) ||
       ((tick_count_q == COUNT_W'(3)) && (tick_paths > PATHS_W'(3))) ||
       (tick_count_q == refresh_count));
+
+  // Apply the head doorbell in the refresh pass when it is of the tick's
+  // flow. It waited for the lock and the tick's paths, and would otherwise
+  // wait for the refresh pass's write-back too. The refresh pass reads the
+  // rows like a doorbell pass, so adding the bytes is all it takes.
+  assign doorbell_refresh = refresh_slot && !enable_running_q && doorbell_pipe_valid &&
+      (doorbell_flow == tick_flow_q);
 
   always_comb begin
     own_slot = tick_own || enable_running_q;
@@ -102,6 +115,7 @@ module frb_cc_pipe_issue
         kind: tick_age_q ? PASS_AGE : PASS_TICK,
         flow: tick_flow_q,
         sub: tick_count_q[PATH_W-1:0],
+        doorbell: 1'b0,
         reserved: 1'b0,
         settled: 1'b0
     };
@@ -110,14 +124,16 @@ module frb_cc_pipe_issue
           kind: PASS_ENABLE,
           flow: enable_flow_q,
           sub: enable_count_q,
+          doorbell: 1'b0,
           reserved: 1'b0,
           settled: 1'b0
       };
-    end else if (!tick_age_q && (tick_count_q == refresh_count)) begin
+    end else if (refresh_slot) begin
       own_ctl = '{
           kind: PASS_REFRESH,
           flow: tick_flow_q,
           sub: '0,
+          doorbell: doorbell_refresh,
           reserved: grant_pipe_credit,
           settled: doorbell_settled
       };
@@ -160,10 +176,10 @@ module frb_cc_pipe_issue
   assign slot_free = init_done && !tick_take && !age_take && !own_slot && !access_take;
   assign doorbell_free = flow_free(doorbell_flow, active, tick_lock_valid, tick_lock_flow);
   assign doorbell_turn = turn_doorbell_q && !doorbell_held_q;
-  assign pipe_doorbell_ready = slot_free && doorbell_free &&
-      (doorbell_turn || !sched_pipe_attempt_valid);
+  assign doorbell_slot = slot_free && doorbell_free && (doorbell_turn || !sched_pipe_attempt_valid);
+  assign pipe_doorbell_ready = doorbell_slot || doorbell_refresh;
   assign pipe_sched_attempt_ready = slot_free && !(doorbell_pipe_valid && doorbell_turn);
-  assign doorbell_take = doorbell_pipe_valid && pipe_doorbell_ready;
+  assign doorbell_take = doorbell_pipe_valid && doorbell_slot;
   assign attempt_take = sched_pipe_attempt_valid && pipe_sched_attempt_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -191,16 +207,37 @@ module frb_cc_pipe_issue
     end
   end
 
-  assign doorbell_settled = doorbell_quiet_q == QUIET_W'(QUIET);
+  assign doorbell_settled = doorbell_pipe_alone || (doorbell_quiet_q == QUIET_W'(QUIET));
 
   // Pick the event of this cycle
   always_comb begin
     take_s0 = 1'b1;
-    ctl_s0  = '{kind: PASS_TICK, flow: tick_pipe_flow, sub: '0, reserved: 1'b0, settled: 1'b0};
+    ctl_s0  = '{
+        kind: PASS_TICK,
+        flow: tick_pipe_flow,
+        sub: '0,
+        doorbell: 1'b0,
+        reserved: 1'b0,
+        settled: 1'b0
+    };
     if (tick_take) begin
-      ctl_s0 = '{kind: PASS_TICK, flow: tick_pipe_flow, sub: '0, reserved: 1'b0, settled: 1'b0};
+      ctl_s0 = '{
+          kind: PASS_TICK,
+          flow: tick_pipe_flow,
+          sub: '0,
+          doorbell: 1'b0,
+          reserved: 1'b0,
+          settled: 1'b0
+      };
     end else if (age_take) begin
-      ctl_s0 = '{kind: PASS_AGE, flow: tick_pipe_flow, sub: '0, reserved: 1'b0, settled: 1'b0};
+      ctl_s0 = '{
+          kind: PASS_AGE,
+          flow: tick_pipe_flow,
+          sub: '0,
+          doorbell: 1'b0,
+          reserved: 1'b0,
+          settled: 1'b0
+      };
     end else if (own_slot) begin
       ctl_s0 = own_ctl;
     end else if (access_take) begin
@@ -208,6 +245,7 @@ module frb_cc_pipe_issue
           kind: access_enable ? PASS_ENABLE : PASS_ACCESS,
           flow: access_flow,
           sub: '0,
+          doorbell: 1'b0,
           reserved: 1'b0,
           settled: 1'b0
       };
@@ -216,6 +254,7 @@ module frb_cc_pipe_issue
           kind: PASS_DOORBELL,
           flow: doorbell_flow,
           sub: '0,
+          doorbell: 1'b1,
           reserved: grant_pipe_credit,
           settled: doorbell_settled
       };
@@ -224,6 +263,7 @@ module frb_cc_pipe_issue
           kind: PASS_ATTEMPT,
           flow: sched_pipe_attempt_flow,
           sub: '0,
+          doorbell: 1'b0,
           reserved: 1'b1,
           settled: 1'b1
       };

@@ -30,6 +30,7 @@ package frb_cc_pipe_pkg;
     pass_e             kind;
     logic [FLOW_W-1:0] flow;
     logic [PATH_W-1:0] sub;
+    logic              doorbell;
     logic              reserved;
     logic              settled;
   } ctl_t;

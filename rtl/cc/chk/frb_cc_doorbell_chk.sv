@@ -17,6 +17,7 @@ module frb_cc_doorbell_chk
     input logic                  doorbell_pipe_valid,
     input logic                  pipe_doorbell_ready,
     input doorbell_t             doorbell_pipe_entry,
+    input logic                  doorbell_pipe_alone,
     input logic      [FLOWS-1:0] doorbell_sched_pending,
     input logic                  doorbell_regs_taken,
     input logic                  doorbell_regs_drop
@@ -95,6 +96,10 @@ module frb_cc_doorbell_chk
       doorbell_pipe_entry
   ));
 
+  a_pipe_alone :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    doorbell_pipe_alone == (count_q <= COUNT_W'(1)));
+
   a_pipe_entry_nonzero :
   assert property (@(posedge clk) disable iff (!rst_n)
     doorbell_pipe_valid |-> doorbell_pipe_entry.bytes != '0);
@@ -130,6 +135,7 @@ bind frb_cc_doorbell frb_cc_doorbell_chk u_frb_cc_doorbell_chk (
     .doorbell_pipe_valid   (doorbell_pipe_valid),
     .pipe_doorbell_ready   (pipe_doorbell_ready),
     .doorbell_pipe_entry   (doorbell_pipe_entry),
+    .doorbell_pipe_alone   (doorbell_pipe_alone),
     .doorbell_sched_pending(doorbell_sched_pending),
     .doorbell_regs_taken   (doorbell_regs_taken),
     .doorbell_regs_drop    (doorbell_regs_drop)

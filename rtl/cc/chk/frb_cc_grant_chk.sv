@@ -5,6 +5,7 @@
 
 module frb_cc_grant_chk
   import frb_cc_pkg::*;
+  import frb_cc_pipe_pkg::*;
 (
     input logic               clk,
     input logic               rst_n,
@@ -24,6 +25,15 @@ module frb_cc_grant_chk
 
   localparam int INDEX_W = (GRANT_FIFO_DEPTH > 1) ? $clog2(GRANT_FIFO_DEPTH) : 1;
 
+  // A grant is pushed PUSH_AGE cycles after its TIME and shows in the next
+  // cycle at the earliest. At most GRANT_FIFO_DEPTH - 1 grants are committed
+  // ahead of it at its TIME. With gr_tready high one of them leaves in each
+  // of the PUSH_AGE + 1 cycles before it can show, and each one left after
+  // that delays it by a cycle.
+  localparam int PUSH_AGE = PUSH_STAGE - STAMP_STAGE;
+  localparam int LEFT_AHEAD = GRANT_FIFO_DEPTH - 1 - (PUSH_AGE + 1);
+  localparam int SHOW_BOUND = PUSH_AGE + 1 + ((LEFT_AHEAD > 0) ? LEFT_AHEAD : 0);
+
   grant_t                shadow_q    [GRANT_FIFO_DEPTH];
   logic   [ INDEX_W-1:0] head_q;
   logic   [ INDEX_W-1:0] tail_q;
@@ -34,6 +44,12 @@ module frb_cc_grant_chk
   logic                  pushed_q;
   logic   [  TIME_W-1:0] last_time_q;
   logic   [    GR_W-1:0] head_packed;
+  logic   [  TIME_W-1:0] cycle_q;
+  logic   [  TIME_W-1:0] ready_low_q;
+  logic                  ready_low_seen_q;
+  logic                  shown_q;
+  logic   [  TIME_W-1:0] head_time;
+  logic                  ready_since_time;
 
   assign out_fire = gr_tvalid && gr_tready;
 
@@ -80,6 +96,27 @@ module frb_cc_grant_chk
     end
   end
 
+  // Count cycles as the time counter does, and note the last cycle with
+  // gr_tready low and whether the head grant has shown already
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cycle_q          <= '0;
+      ready_low_q      <= '0;
+      ready_low_seen_q <= 1'b0;
+      shown_q          <= 1'b0;
+    end else begin
+      cycle_q <= cycle_q + 1'b1;
+      shown_q <= gr_tvalid && !gr_tready;
+      if (!gr_tready) begin
+        ready_low_q      <= cycle_q;
+        ready_low_seen_q <= 1'b1;
+      end
+    end
+  end
+
+  assign head_time = gr_tdata[GR_TIME_LSB+:TIME_W];
+  assign ready_since_time = !ready_low_seen_q || ($signed(head_time - ready_low_q) > 0);
+
   // Grant stream
   a_gr_low_in_reset :
   assert property (@(posedge clk) !rst_n |-> !gr_tvalid);
@@ -95,6 +132,13 @@ module frb_cc_grant_chk
 
   a_gr_in_order :
   assert property (@(posedge clk) disable iff (!rst_n) gr_tvalid |-> gr_tdata == head_packed);
+
+  // With gr_tready high from its TIME on, a grant shows within SHOW_BOUND
+  // cycles of its TIME
+  a_gr_show_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    gr_tvalid && !shown_q && ready_since_time |->
+      ($signed(cycle_q - head_time) > 0) && ($signed(cycle_q - head_time) <= SHOW_BOUND));
 
   // Credits and reservations
   a_credit :

@@ -26,6 +26,8 @@ module frb_cc_pipe_chk
     input logic                                tick_pipe_valid,
     input logic         [FLOW_W-1:0]           tick_pipe_flow,
     input logic                                take_tick,
+    input logic                                take_doorbell,
+    input pass_e                               take_kind,
     input logic         [FLOWS-1:0]            sched_enabled,
     input logic                                pipe_regs_tick_active,
     input logic                                doorbell_pipe_valid,
@@ -54,6 +56,7 @@ module frb_cc_pipe_chk
     input logic         [MSS_W-1:0]            mss_s1,
     input logic                                grant_s3,
     input logic                                doorbell_s3,
+    input logic                                refresh_doorbell_s3,
     input logic         [PATHS-1:0]            eligible_s3,
     input logic         [PATHS-1:0]            capped_s3,
     input logic         [PATHS-1:0][TOKEN_W-1:0] refilled_s3,
@@ -162,6 +165,17 @@ module frb_cc_pipe_chk
       regs_pipe_access_valid && !pipe_regs_access_ready |=>
       regs_pipe_access_valid && $stable(regs_pipe_access));
 
+  // Every doorbell popped is applied by the pass taken with it, of its own
+  // flow, which is its own pass or its tick's refresh pass
+  a_doorbell_pass :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (doorbell_pipe_valid && pipe_doorbell_ready) == (take_s0 && take_doorbell));
+
+  a_doorbell_pass_flow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      take_s0 && take_doorbell |->
+      (take_flow == doorbell_pipe_entry.flow) && (take_kind inside {PASS_DOORBELL, PASS_REFRESH}));
+
   a_attempt_ready_flow :
   assert property (@(posedge clk) disable iff (!rst_n)
       sched_pipe_attempt_valid && pipe_sched_attempt_ready |->
@@ -252,6 +266,9 @@ module frb_cc_pipe_chk
   c_doorbell_grant :
   cover property (@(posedge clk) disable iff (!rst_n) grant_s3 && doorbell_s3);
 
+  c_refresh_doorbell_grant :
+  cover property (@(posedge clk) disable iff (!rst_n) grant_s3 && refresh_doorbell_s3);
+
   c_overflow_drop :
   cover property (@(posedge clk) disable iff (!rst_n) pipe_regs_overflow_drop);
 
@@ -278,6 +295,8 @@ bind frb_cc_pipe frb_cc_pipe_chk u_pipe_chk (
     .tick_pipe_valid         (tick_pipe_valid),
     .tick_pipe_flow          (tick_pipe_flow),
     .take_tick               (ctl_s0.kind == PASS_TICK),
+    .take_doorbell           (ctl_s0.doorbell),
+    .take_kind               (ctl_s0.kind),
     .sched_enabled           (sched_enabled),
     .pipe_regs_tick_active   (pipe_regs_tick_active),
     .doorbell_pipe_valid     (doorbell_pipe_valid),
@@ -316,6 +335,8 @@ bind frb_cc_pipe frb_cc_pipe_chk u_pipe_chk (
     .mss_s1                  (head_rd.settings.mss),
     .grant_s3                (grant_s3),
     .doorbell_s3             (ctl_q[DECIDE_STAGE].kind == PASS_DOORBELL),
+    .refresh_doorbell_s3     ((ctl_q[DECIDE_STAGE].kind == PASS_REFRESH) &&
+                              ctl_q[DECIDE_STAGE].doorbell),
     .eligible_s3             (eligible_s3),
     .capped_s3               (capped_s3),
     .refilled_s3             (refilled_s3),
