@@ -92,8 +92,9 @@ Checks of the testbench
        last doorbell, because its own doorbells hold it in the pipeline.
        The 64 cycles are the testbench's own figure, far above the 24-cycle
        grant latency, so that only an eligibility estimate later than the
-       true time exceeds it. In the last run the worst was 22 cycles, in
-       ``cc_smoke`` while doorbells of the flow kept arriving
+       true time exceeds it. In the last runs the worst was 22 cycles in
+       ``cc_smoke``, while doorbells of the flow kept arriving, and 24
+       cycles in ``cc_latency``
    * - Counters
      - ``CNT_DOORBELLS``, ``CNT_DOORBELL_DROPS``, ``CNT_GRANTS``,
        ``CNT_GRANTED_BYTES``, ``CNT_CNPS``, ``CNT_LOSSES``, ``CNT_TIMEOUTS``
@@ -401,7 +402,7 @@ Performance
      - at least 99% of Rc x I x 2^-12, and below the pacing bound
      - ``cc_perf_pacing``
    * - Doorbell taken to its first grant on ``gr_tvalid``, engine idle,
-       tokens available
+       tokens available, at every offset from the flow's own tick
      - at most 24 cycles
      - ``cc_latency``
 
@@ -418,9 +419,20 @@ that. Each doorbell pass takes a slot of its flow, so the doorbells are kept
 rare. Each path's window of 100,000 cycles opens at its first grant after
 the measurement starts. A window that opens at an arbitrary cycle can find
 the path up to one MSS in debt, which on the slowest paths (about 13 grants
-in the window) is several percent of the total. ``cc_latency`` takes 40
-doorbells of up to one MSS on eight idle flows, none within 32 cycles of its
-flow's tick, 150 cycles apart. Each test prints its figures and fails on a
+in the window) is several percent of the total. ``cc_latency`` first takes
+40 doorbells of up to one MSS on eight idle flows, none within 32 cycles of
+its flow's tick, 150 cycles apart. It then sweeps the doorbell's offset d
+from its flow's tick (d cycles before the tick, negative after it) with one
+flow enabled and every other flow disabled, at ``PERIOD`` 12, MSS 64 and the
+top rate. This is done for K = 1 to 4 in fixed-rate mode and K = 4 in DCQCN
+mode. Each sweep fills the tokens to ``BURST`` and then takes one doorbell
+of 1 to 64 bytes at every offset from 4,031 down to -64, which covers every
+cycle of the period once. A doorbell is sent only when the previous grant
+has left and the flow has been quiet for 32 cycles. The offset is taken from
+the cycle of the handshake. Every offset is judged against 24 cycles, and
+the test prints a table of the latency by offset and the worst of each
+sweep. It fails if a sweep leaves an offset unmet or if fewer than 4,096
+doorbells a sweep were judged. Each test prints its figures and fails on a
 miss.
 
 The figures below come from the last run of these tests in the simulator
@@ -454,7 +466,12 @@ their stimulus differs where a test draws it.
      - ``make test``
    * - Grant latency (``cc_latency``)
      - at most 24 cycles
-     - worst 14 cycles over 40 doorbells in both
+     - Fails in both. The worst is 36 cycles, at K = 4 with the doorbell
+       taken 7 cycles before the tick, over 20,480 doorbells of the sweeps.
+       The latency is 25 + K + d cycles for d from 7 down to -11 - K
+       (lower at two offsets of the simulator's K = 3 sweep), so it is
+       above the limit for d from 7 down to -K, at 9 to 12 offsets of each
+       sweep. The 40 doorbells away from the tick reach 14 cycles.
      - ``make test``
 
 Cover points
@@ -623,6 +640,10 @@ Known issues
 * The time counter's wrap at 2^32 and the counters' wrap modulo 2^32 are not
   reached by any test.
 * ``db_tready`` is not checked to depend on the engine's state alone.
-* ``cc_latency`` keeps its doorbells 32 cycles away from the flow's own tick.
-  The specification gives the latency for an idle engine and does not say
-  whether a tick of the flow counts as activity.
+* ``cc_latency`` judges one doorbell at each offset from the flow's tick,
+  at ``PERIOD`` 12 only, and the latency depends on more than the offset.
+  Away from the flow's own tick, some doorbells taken from one cycle before
+  to two cycles after another flow's tick position waited 9 to 17 cycles,
+  while others at the same position waited 6. The worst at an offset may
+  therefore not be the one measured. The first 40 doorbells, on eight
+  enabled flows, stay 32 cycles away from their flow's tick.

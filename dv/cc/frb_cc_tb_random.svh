@@ -10,6 +10,18 @@ class frb_cc_tb_tests extends frb_cc_tb_corner;
   int storms;
   int near_grant_doorbells;
 
+  // Latency sweep: cycles the flow stays quiet after a grant, the step
+  // between doorbells, and the offsets met so far
+  localparam int LATENCY_QUIET = 32;
+  localparam int LATENCY_STRIDE = 39;
+  int sweep_high;
+  int sweep_latency[];
+  bit sweep_seen[];
+  int sweep_left;
+  int sweep_judged;
+  int sweep_late;
+  longint sweep_earliest;
+
   function new(virtual frb_cc_tb_if vif);
     super.new(vif);
   endfunction
@@ -437,10 +449,142 @@ class frb_cc_tb_tests extends frb_cc_tb_corner;
     final_check();
   endtask
 
+  // Offset d of a doorbell taken in cycle t from the tick of flow f, from
+  // the sweep's highest offset down to T less than it
+  function int tick_distance(int f, longint t);
+    int d = int'(score.next_tick(f, t) - t);
+    return d > sweep_high ? d - (1 << score.period_bits()) : d;
+  endfunction
+
+  // One doorbell of flow f due in cycle at, with the engine idle: its
+  // latency goes to the offset of the cycle in which it was taken
+  task latency_sample(int f, longint at, output bit done);
+    longint count = score.latency_samples;
+    longint taken;
+    int index;
+    doorbell(f, $urandom_range(64, 1), at);
+    while (score.latency_samples == count && now() < at + 2000) cycles(1);
+    done = score.latency_samples != count;
+    if (!done) begin
+      expect_true(0, $sformatf("flow %0d: no grant within 2000 cycles of a doorbell due in cycle %0d",
+                               f, at));
+      return;
+    end
+
+    // The handshake cycle, not the planned one, gives the offset
+    taken = score.latency_from[f];
+    if (taken != at) sweep_late++;
+    index = sweep_high - tick_distance(f, taken);
+    if (!sweep_seen[index]) sweep_left--;
+    if (!sweep_seen[index] || score.latency_last > sweep_latency[index])
+      sweep_latency[index] = int'(score.latency_last);
+    sweep_seen[index] = 1;
+    sweep_judged++;
+
+    // Let the grant leave and the flow go quiet
+    while (vif.gr_tvalid === 1'b1) cycles(1);
+    expect_true(score.flow[f].unsent() == 0, $sformatf(
+                "flow %0d: %0d bytes left after the grant of a one-segment doorbell", f,
+                score.flow[f].unsent()));
+    sweep_earliest = now() + LATENCY_QUIET;
+    if (sweep_judged % 1024 == 0)
+      $display("[%0d] latency sweep: %0d doorbells, %0d offsets left", now(), sweep_judged,
+               sweep_left);
+  endtask
+
+  // One flow alone with full tokens takes a doorbell at every offset from
+  // its own tick over one period, each with the engine idle before it.
+  // Offsets run from T - 65 down to -64, so every residue is met once.
+  task latency_sweep(int f, int paths, bit fixed, output int over, output int worst,
+                     output int worst_offset);
+    int period = 1 << score.period_bits();
+    string mode = fixed ? "fixed rate" : "DCQCN";
+    longint origin;
+    longint fill;
+    bit done = 1;
+    sweep_high = period - 65;
+    sweep_latency = new[period];
+    sweep_seen = new[period];
+    sweep_left = period;
+    sweep_judged = 0;
+    sweep_late = 0;
+    over = 0;
+    worst = 0;
+    worst_offset = 0;
+    start_flow(f, paths, fixed, 64, 'hFFFFF);
+
+    // Fill the tokens to BURST
+    fill = (score.get(REG_BURST) * TOKEN_ONE + score.flow[f].rate - 1) / score.flow[f].rate;
+    cycles(int'(fill) + 16);
+    $display("[%0d] latency sweep: flow %0d alone, K = %0d, %s, %0d offsets from its tick",
+             now(), f, paths, mode, period);
+
+    // Step by an odd number of cycles, which meets every residue of the
+    // period once, and skip the steps that a slow grant leaves too close
+    origin = now() + 2;
+    sweep_earliest = origin;
+    for (int step = 0; step < period && done; step++) begin
+      longint at = origin + longint'(LATENCY_STRIDE) * step;
+      if (at < sweep_earliest || sweep_seen[sweep_high - tick_distance(f, at)]) continue;
+      latency_sample(f, at, done);
+    end
+
+    // Take the skipped offsets at the first chance
+    while (sweep_left > 0 && done) begin
+      longint at = sweep_earliest;
+      while (sweep_seen[sweep_high - tick_distance(f, at)]) at++;
+      latency_sample(f, at, done);
+    end
+
+    // Runs of equal latency, from the highest offset down
+    for (int i = 0; i < period;) begin
+      int j = i;
+      string note = sweep_latency[i] > 24 ? ", above 24" : "";
+      string range = $sformatf("%0d", sweep_high - i);
+      while (j + 1 < period && sweep_seen[j + 1] == sweep_seen[i] &&
+             sweep_latency[j + 1] == sweep_latency[i])
+        j++;
+      if (j > i) range = $sformatf("%0d to %0d", sweep_high - i, sweep_high - j);
+      if (sweep_seen[i])
+        $display("[%0d] latency K = %0d, %s: d %s: %0d cycles%s", now(), paths, mode, range,
+                 sweep_latency[i], note);
+      else
+        $display("[%0d] latency K = %0d, %s: d %s not met", now(), paths, mode, range);
+      i = j + 1;
+    end
+
+    // Worst and misses of the sweep
+    for (int i = 0; i < period; i++) begin
+      if (!sweep_seen[i]) continue;
+      if (sweep_latency[i] > 24) over++;
+      if (sweep_latency[i] > worst) begin
+        worst = sweep_latency[i];
+        worst_offset = sweep_high - i;
+      end
+    end
+    $display("[%0d] latency K = %0d, %s: worst %0d cycles at d = %0d over %0d doorbells, %0d offsets above 24, %0d doorbells taken after their planned cycle",
+             now(), paths, mode, worst, worst_offset, sweep_judged, over, sweep_late);
+    expect_true(sweep_left == 0, $sformatf("K = %0d, %s: %0d offsets from the tick not met", paths,
+                                           mode, sweep_left));
+    disable_flow(f);
+    wait_not_busy(f);
+  endtask
+
   // Doorbell taken to its first grant on gr_tvalid, engine idle
   task test_latency();
     int samples = 40;
+    int sweeps = 5;
+    int sweep_flow[5] = '{0, 21, 42, 63, 53};
+    int sweep_paths[5] = '{1, 4, 2, 3, 4};
+    bit sweep_fixed[5] = '{1, 1, 1, 1, 0};
+    int sweep_over[5];
+    int sweep_worst[5];
+    int sweep_worst_offset[5];
+    longint swept = 0;
+    int worst = 0;
     score.lateness_limit = LATENESS_LIMIT;
+
+    // Eight flows, doorbells kept 32 cycles away from their flow's tick
     for (int f = 0; f < 8; f++) start_flow(f * 8 + 1, f % 4 + 1, f % 2, 1024, 'hFFFFF);
     cycles(200);
     for (int i = 0; i < samples; i++) begin
@@ -452,11 +596,38 @@ class frb_cc_tb_tests extends frb_cc_tb_corner;
       while (score.latency_samples == count) cycles(1);
       cycles(150);
     end
-    $display("[%0d] latency: worst %0d cycles over %0d doorbells (limit 24)", now(),
-             score.latency_worst, score.latency_samples);
+    $display("[%0d] latency: worst %0d cycles over %0d doorbells away from the tick (limit 24)",
+             now(), score.latency_worst, score.latency_samples);
+    expect_true(score.latency_samples == samples, $sformatf(
+                "%0d latency samples from %0d doorbells", score.latency_samples, samples));
     expect_true(score.latency_worst <= 24, $sformatf(
-                "grant latency %0d cycles, above 24", score.latency_worst));
+                "grant latency %0d cycles away from the tick, above 24", score.latency_worst));
+    for (int f = 0; f < 8; f++) disable_flow(f * 8 + 1);
+    for (int f = 0; f < 8; f++) wait_not_busy(f * 8 + 1);
+
+    // One flow alone at every offset from its tick
+    for (int i = 0; i < sweeps; i++) begin
+      latency_sweep(sweep_flow[i], sweep_paths[i], sweep_fixed[i], sweep_over[i], sweep_worst[i],
+                    sweep_worst_offset[i]);
+      swept += sweep_judged;
+      if (sweep_worst[i] > worst) worst = sweep_worst[i];
+    end
+    $display("[%0d] latency: worst %0d cycles over %0d doorbells at every offset from the tick, %0d doorbells in all (limit 24)",
+             now(), worst, swept, score.latency_samples);
     final_check();
+
+    // Judge the sweeps after the final check, because a failed check stops
+    // the run in Verilator
+    expect_true(swept >= sweeps * (1 << score.period_bits()) &&
+                score.latency_samples == samples + swept, $sformatf(
+                "%0d latency samples, %0d of them from the sweeps, expected %0d and at least %0d",
+                score.latency_samples, swept, samples + swept,
+                sweeps * (1 << score.period_bits())));
+    for (int i = 0; i < sweeps; i++)
+      expect_true(sweep_over[i] == 0, $sformatf(
+                  "K = %0d, %s: grant latency above 24 cycles at %0d offsets from the tick, worst %0d cycles at d = %0d",
+                  sweep_paths[i], sweep_fixed[i] ? "fixed rate" : "DCQCN", sweep_over[i],
+                  sweep_worst[i], sweep_worst_offset[i]));
   endtask
 
   // ------------------------------------------------------------------

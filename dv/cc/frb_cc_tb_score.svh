@@ -137,6 +137,7 @@ class frb_cc_tb_score;
   longint path_window;
   longint latency_worst;
   longint latency_samples;
+  longint latency_last;
   bit latency_armed[FLOWS];
   longint latency_from[FLOWS];
 
@@ -346,6 +347,7 @@ class frb_cc_tb_score;
     if (latency_armed[f]) begin
       longint latency = shown - latency_from[f];
       latency_armed[f] = 0;
+      latency_last = latency;
       if (latency > latency_worst) latency_worst = latency;
       latency_samples++;
     end
