@@ -95,6 +95,7 @@ module frb_sketch
   logic                                       slot_pipe_active_slot;
   logic                                       slot_pipe_next_ready;
   logic                                       slot_pipe_loading;
+  logic                                       slot_pipe_retire;
   logic        [ NUM_SLOTS-1:0]               slot_pipe_marker_req;
   sketch_cfg_t [ NUM_SLOTS-1:0]               slot_pipe_cfg;
   logic        [ NUM_SLOTS-1:0]               pipe_slot_marker_take;
@@ -109,12 +110,24 @@ module frb_sketch
 
   // Input stage
   logic                                       in_valid_q;
+  logic                                       in_enable_q;
+  logic                                       in_closed_q;
+  logic                                       in_closed_slot_q;
   digest_t                                    in_digest_q;
   logic        [   EPOCH_W-1:0]               in_delta;
+  logic                                       in_open;
+  logic                                       in_late;
+  logic                                       in_new_bank;
+  logic                                       in_wait;
   logic                                       in_drop;
   logic                                       in_start;
+  logic                                       in_current;
   logic                                       in_advance;
+  logic                                       in_close;
+  logic                                       bank_slot;
   logic                                       room;
+  logic        [ NUM_SLOTS-1:0]               marker_held;
+  logic        [ NUM_SLOTS-1:0]               marker_open;
   logic                                       marker_go;
   logic                                       marker_bank;
 
@@ -158,6 +171,7 @@ module frb_sketch
       .slot_pipe_active_slot (slot_pipe_active_slot),
       .slot_pipe_next_ready  (slot_pipe_next_ready),
       .slot_pipe_loading     (slot_pipe_loading),
+      .slot_pipe_retire      (slot_pipe_retire),
       .slot_pipe_marker_req  (slot_pipe_marker_req),
       .slot_pipe_cfg         (slot_pipe_cfg),
       .pipe_slot_marker_take (pipe_slot_marker_take),
@@ -185,8 +199,17 @@ module frb_sketch
 
   // Classify the digest in the input register by serial epoch arithmetic
   assign in_delta = in_digest_q.epoch - slot_pipe_epoch;
-  assign in_drop  = in_valid_q && (!slot_pipe_enable || in_delta[EPOCH_W-1]);
-  assign in_start = in_valid_q && !in_drop && ((in_delta != '0) || !slot_pipe_active_valid);
+  assign in_open = in_valid_q && in_enable_q && !in_closed_q;
+  assign in_late = in_delta[EPOCH_W-1];
+  assign in_new_bank = (in_delta != '0) || !slot_pipe_active_valid;
+  assign in_wait = in_open && !in_late && in_new_bank && !slot_pipe_next_ready;
+
+  // ENABLE counts as it was at the handshake. A later clear drops only a digest
+  // that waits for slot NEXT, because that wait may never end.
+  assign in_drop = in_valid_q && !in_closed_q
+      && (!in_enable_q || in_late || (in_wait && !slot_pipe_enable));
+  assign in_start = in_open && !in_late && in_new_bank && !in_drop;
+  assign in_current = in_open && !in_late && !in_new_bank;
 
   // Count the hashed digest against every queue, so the hash stage never stalls
   for (genvar row = 0; row < ROWS; row++) begin : g_room
@@ -195,13 +218,21 @@ module frb_sketch
 
   assign room = &queue_room;
 
+  // Close the digest of the active bank that a RETIRE finds still waiting here.
+  // It keeps its bank, whatever the epoch becomes, and holds that bank's marker
+  // until it has left, so the retire never starts before its update is applied.
+  assign in_close = slot_pipe_retire && in_current && !in_advance;
+  assign bank_slot = in_closed_q ? in_closed_slot_q : slot_pipe_active_slot;
+  assign marker_held = in_closed_q ? (NUM_SLOTS'(1) << in_closed_slot_q) : '0;
+
   // Send a pending marker ahead of any digest of the new epoch
-  assign marker_go = (slot_pipe_marker_req != '0) && room;
-  assign marker_bank = !slot_pipe_marker_req[0];
+  assign marker_open = slot_pipe_marker_req & ~marker_held;
+  assign marker_go = (marker_open != '0) && room;
+  assign marker_bank = !marker_open[0];
   assign pipe_slot_marker_take = marker_go ? (marker_bank ? 2'b10 : 2'b01) : 2'b00;
 
-  assign in_advance = in_valid_q && !in_drop && !in_start && !slot_pipe_loading
-      && (slot_pipe_marker_req == '0) && room;
+  assign in_advance = (in_current || in_closed_q) && !slot_pipe_loading && (marker_open == '0)
+      && room;
   assign pipe_slot_swap_go = in_start && slot_pipe_next_ready && !slot_pipe_loading;
   assign pipe_slot_swap_wait = in_start && !slot_pipe_next_ready;
 
@@ -211,9 +242,24 @@ module frb_sketch
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      in_valid_q <= 1'b0;
+      in_valid_q  <= 1'b0;
+      in_enable_q <= 1'b0;
     end else if (dig_tready || in_drop || in_advance) begin
-      in_valid_q <= dig_tvalid && dig_tready;
+      in_valid_q  <= dig_tvalid && dig_tready;
+      in_enable_q <= slot_pipe_enable;
+    end
+  end
+
+  // Keep a closed digest on its bank until it leaves
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_closed_q      <= 1'b0;
+      in_closed_slot_q <= 1'b0;
+    end else if (in_close) begin
+      in_closed_q      <= 1'b1;
+      in_closed_slot_q <= slot_pipe_active_slot;
+    end else if (in_advance) begin
+      in_closed_q <= 1'b0;
     end
   end
 
@@ -224,14 +270,14 @@ module frb_sketch
   end
 
   // Hash the digest, mask the counter to K bits and scale it by the lane, or pass a marker
-  assign active_base         = slot_pipe_cfg[slot_pipe_active_slot].base;
-  assign active_k            = slot_pipe_cfg[slot_pipe_active_slot].k;
-  assign active_lane         = slot_pipe_cfg[slot_pipe_active_slot].mode.lane_w;
-  assign active_count_sketch = slot_pipe_cfg[slot_pipe_active_slot].count_sketch;
+  assign active_base         = slot_pipe_cfg[bank_slot].base;
+  assign active_k            = slot_pipe_cfg[bank_slot].k;
+  assign active_lane         = slot_pipe_cfg[bank_slot].mode.lane_w;
+  assign active_count_sketch = slot_pipe_cfg[bank_slot].count_sketch;
 
   always_comb begin
     hash_next.marker = marker_go;
-    hash_next.bank   = marker_go ? marker_bank : slot_pipe_active_slot;
+    hash_next.bank   = marker_go ? marker_bank : bank_slot;
     hash_next.base   = active_base;
     hash_next.bytes  = in_digest_q.bytes;
     for (int row = 0; row < ROWS; row++) begin

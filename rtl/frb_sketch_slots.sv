@@ -35,6 +35,7 @@ module frb_sketch_slots
     output logic                                        slot_pipe_active_slot,
     output logic                                        slot_pipe_next_ready,
     output logic                                        slot_pipe_loading,
+    output logic                                        slot_pipe_retire,
     output logic        [NUM_SLOTS-1:0]                 slot_pipe_marker_req,
     output sketch_cfg_t [NUM_SLOTS-1:0]                 slot_pipe_cfg,
     input  logic        [NUM_SLOTS-1:0]                 pipe_slot_marker_take,
@@ -528,6 +529,7 @@ module frb_sketch_slots
   assign slot_pipe_active_slot  = is_active[1];
   assign slot_pipe_next_ready   = (state_q[next_q] == ST_READY);
   assign slot_pipe_loading      = load_q || capture_q;
+  assign slot_pipe_retire       = (retire_go != '0);
   assign slot_pipe_marker_req   = marker_req_q;
   assign slot_pipe_cfg          = cfg_q;
 

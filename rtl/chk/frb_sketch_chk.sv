@@ -9,6 +9,7 @@ module frb_sketch_chk
     input logic                             clk,
     input logic                             rst_n,
     input logic                             top_skt_en,
+    input logic                             dig_tvalid,
     input logic                             dig_tready,
     input logic       [NUM_SLICES-1:0]      skt_slc_req_valid,
     input logic       [NUM_SLICES-1:0]      slc_skt_req_ready,
@@ -26,10 +27,21 @@ module frb_sketch_chk
     input logic       [APB_DATA_W-1:0]      skt_regs_acc_rdata,
     input logic                             skt_regs_acc_err,
     input logic                             hash_valid_q,
+    input logic                             hash_marker,
+    input logic                             hash_bank,
     input logic       [NUM_SLICES-1:0]      queue_push_ready,
     input logic                             pipe_slot_swap_wait,
     input logic       [           1:0][2:0] slot_state,
-    input logic                             digest_late
+    input logic                             digest_late,
+    input logic                             enable,
+    input logic       [          15:0]      epoch,
+    input logic                             next_ready,
+    input logic                             digest_valid,
+    input logic       [          15:0]      digest_epoch,
+    input logic                             digest_drop,
+    input logic                             digest_advance,
+    input logic       [           1:0]      retire_go,
+    input logic       [           1:0]      marker_take
 );
 
   localparam logic [2:0] ST_IDLE = 3'd0;
@@ -51,6 +63,12 @@ module frb_sketch_chk
   logic [           1:0]                        step_active_retiring;
   logic [           1:0]                        step_retiring_idle;
   logic [           1:0]                        in_state_clearing;
+  logic                                         held_enabled_q;
+  logic [           1:0]                        owed_q;
+  logic [          15:0]                        digest_delta;
+  logic                                         digest_older;
+  logic                                         digest_new_bank;
+  logic [           1:0]                        digest_current;
 
   assign mnt_fire = skt_mnt_cmd_valid & mnt_skt_cmd_ready;
   assign req_fire = skt_slc_req_valid & slc_skt_req_ready;
@@ -87,11 +105,63 @@ module frb_sketch_chk
     end
   end
 
+  // Classify the held digest against the slots
+  assign digest_delta = digest_epoch - epoch;
+  assign digest_older = digest_delta[15];
+  assign digest_new_bank = (digest_delta != '0)
+      || ((slot_state[0] != ST_ACTIVE) && (slot_state[1] != ST_ACTIVE));
+  for (genvar slot = 0; slot < 2; slot++) begin : g_current
+    assign digest_current[slot] = (digest_delta == '0) && (slot_state[slot] == ST_ACTIVE);
+  end
+
+  // Remember ENABLE at the handshake, and the bank that a RETIRE left the held digest owing
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_enabled_q <= 1'b0;
+      owed_q         <= '0;
+    end else begin
+      if (dig_tvalid && dig_tready) begin
+        held_enabled_q <= enable;
+      end
+      for (int slot = 0; slot < 2; slot++) begin
+        if (digest_drop || digest_advance) begin
+          owed_q[slot] <= 1'b0;
+        end else if (retire_go[slot] && digest_valid && held_enabled_q && digest_current[slot]) begin
+          owed_q[slot] <= 1'b1;
+        end
+      end
+    end
+  end
+
   // Digest port
   a_no_digest_before_walk :
   assert property (@(posedge clk) disable iff (!rst_n) !top_skt_en |-> !dig_tready);
   a_swap_wait_holds_port :
   assert property (@(posedge clk) disable iff (!rst_n) pipe_slot_swap_wait |-> !dig_tready);
+
+  // A digest taken while ENABLE is clear is dropped at once
+  a_disabled_digest_dropped :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    digest_valid && !held_enabled_q |-> digest_drop);
+
+  // A digest taken while ENABLE is set is dropped only when older, or when it
+  // waits for slot NEXT after ENABLE has been cleared
+  a_enabled_digest_drop :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    digest_drop && held_enabled_q |->
+      digest_older || (digest_new_bank && !next_ready && !enable));
+
+  // A digest owed to a retiring bank reaches that bank ahead of its marker
+  for (genvar slot = 0; slot < 2; slot++) begin : g_owed
+    a_no_marker_passes_digest :
+    assert property (@(posedge clk) disable iff (!rst_n) marker_take[slot] |-> !owed_q[slot]);
+    a_owed_digest_kept :
+    assert property (@(posedge clk) disable iff (!rst_n) owed_q[slot] |-> !digest_drop);
+    a_owed_digest_bank :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      owed_q[slot] && digest_advance |=> hash_valid_q && !hash_marker
+        && (hash_bank == 1'(slot)));
+  end
 
   // Queues take every hashed entry
   a_queue_room :
@@ -251,6 +321,7 @@ bind frb_sketch frb_sketch_chk u_frb_sketch_chk (
     .clk                (clk),
     .rst_n              (rst_n),
     .top_skt_en         (top_skt_en),
+    .dig_tvalid         (dig_tvalid),
     .dig_tready         (dig_tready),
     .skt_slc_req_valid  (skt_slc_req_valid),
     .slc_skt_req_ready  (slc_skt_req_ready),
@@ -268,8 +339,19 @@ bind frb_sketch frb_sketch_chk u_frb_sketch_chk (
     .skt_regs_acc_rdata (skt_regs_acc_rdata),
     .skt_regs_acc_err   (skt_regs_acc_err),
     .hash_valid_q       (hash_valid_q),
+    .hash_marker        (hash_q.marker),
+    .hash_bank          (hash_q.bank),
     .queue_push_ready   (queue_push_ready),
     .pipe_slot_swap_wait(pipe_slot_swap_wait),
     .slot_state         (u_slots.state_q),
-    .digest_late        (in_valid_q && slot_pipe_enable && in_delta[EPOCH_W-1])
+    .digest_late        (in_valid_q && in_enable_q && in_delta[EPOCH_W-1]),
+    .enable             (slot_pipe_enable),
+    .epoch              (slot_pipe_epoch),
+    .next_ready         (slot_pipe_next_ready),
+    .digest_valid       (in_valid_q),
+    .digest_epoch       (in_digest_q.epoch),
+    .digest_drop        (skt_regs_digest_drop),
+    .digest_advance     (in_advance),
+    .retire_go          (u_slots.retire_go),
+    .marker_take        (pipe_slot_marker_take)
 );
