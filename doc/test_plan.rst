@@ -58,6 +58,8 @@ For AXI atomics the model applies the lane arithmetic of *Fribourg-LLC
 interface*, section Atomic and sketch arithmetic, and checks AtomicLoad old
 values. The stream model (``dv/model/frb_model_streams.c``) follows the sketch
 engine, the stash engine and maintenance. It hashes every accepted digest,
+decides its fate with ``SKETCH_CTRL.ENABLE`` as it stood in the cycle of the
+handshake, drops a digest held for slot ``NEXT`` when ``ENABLE`` is cleared,
 tracks the slots, predicts each stash record, ``STASH_PROD`` and the drop and
 malformed counters, and keeps the lines that a maintenance command must reach.
 

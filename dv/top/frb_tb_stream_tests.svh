@@ -134,10 +134,13 @@
     reg_write(SLOT_CMD_ADDR, 32'(2 | (slot << 4)), refused, $sformatf("RETIRE of slot %0d", slot));
   endtask
 
-  // Tell the model first, because a digest may be taken in the cycle of the write
+  // Tell the model on the falling edge after the write completes. A digest sees ENABLE
+  // as it stood in the cycle of its handshake, so one taken in the completion cycle still
+  // sees the old value.
   task sketch_enable(bit on);
-    frb_sketch_set_enable(int'(on));
     apb.write_ok(SKETCH_CTRL_ADDR, 32'(on));
+    @(negedge ctrl.clk);
+    frb_sketch_set_enable(int'(on));
   endtask
 
   task sketch_epoch(int epoch);
