@@ -270,11 +270,11 @@ module tb_top;
   frb_tb_env env;
 
   // Stop a test that makes no progress, or that keeps failing
-  localparam int ERROR_LIMIT = 20;
-
   initial begin
     longint limit;
+    int error_limit;
     if (!$value$plusargs("max_cycles=%d", limit)) limit = 400000;
+    if (!$value$plusargs("error_limit=%d", error_limit)) error_limit = 20;
     forever begin
       @(posedge clk);
       if (env != null && (env.port[0].outstanding > 0 || env.port[1].outstanding > 0) &&
@@ -287,7 +287,7 @@ module tb_top;
         $error("watchdog: test ran past %0d cycles", limit);
         $finish;
       end
-      if (env != null && env.total_errors() > ERROR_LIMIT) begin
+      if (env != null && env.total_errors() > error_limit) begin
         $error("stopping after %0d errors", env.total_errors());
         $finish;
       end
