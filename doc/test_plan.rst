@@ -348,7 +348,9 @@ The seed is fixed in the test list, so a failing run can be repeated.
 Each testbench has a cycle watchdog. The top level stops a test after 20,000
 cycles with transactions open and no response, after 400,000 cycles in all
 (1,500,000 for ``top_mixed_*``),
-or once it has counted more than 20 errors. The slice testbench stops after
+or once it has counted more than 20 errors. The two flush sweeps raise that
+limit (``+error_limit``, and ``+verilator+error+limit`` for Verilator) so that
+every offset reports before the test ends. The slice testbench stops after
 20,000 cycles without progress with ops open, or at 2,000,000 cycles. ``tb_ports`` has a stall
 limit of 20,000 cycles and ``tb_op_pool`` a limit of 100,000 cycles. The
 runner also fails a run that exceeds its wall-clock limit (900 s by default).
@@ -1652,10 +1654,35 @@ slot reads IDLE.
        ``IRQ_STATUS.UPDATE_DROP`` and ``FILL_ERR`` set. After the retire every
        counter in memory matches the model, which applies none of the dropped
        updates.
+   * - ``top_sketch_flush_start``
+     - One digest starts a count-min bank (K = 7, 32-bit wrapping lanes, a
+       memory latency of 40 cycles). ``SKETCH_CTRL`` is then cleared and
+       RETIRE follows in the next APB transfer, at offsets 0 to 12 from the
+       handshake and again from the ``SLOT_STATUS`` read that shows the bank
+       ACTIVE. ``CNT_DIGEST_DROP`` must stay at zero and all 512 counters must
+       hold the exact sums. A RETIRE may be refused only before the slot has
+       read ACTIVE, and is then written again once it does.
+   * - ``top_sketch_flush_fills``
+     - The same flush from the last handshake, after 48 digests sent back to
+       back into a bank on a one-way partition, with a memory latency of 300
+       cycles, while reads of other lines in the bank's sets push bank lines
+       out. The port must hold digests back at least once, so that updates
+       wait for fills.
    * - ``top_streams``
      - Both stream ports offered data for 2,000 cycles with both engines off:
        each digest and record taken is counted as dropped (2,000 digests and
        500 records in the last run)
+
+In the two flush sweeps every offset starts from reset with a new bank, and
+the test fails unless each offset has had its bank check and its drop check.
+At offset d from the handshake, the setup phase of the disable falls d cycles
+after the handshake cycle, so the write completes d + 1 cycles after it. At
+offset 0 the digest is offered together with the disable once ``dig_tready``
+reads high, and the round is repeated, up to four times, when the handshake
+misses that cycle. From the ``SLOT_STATUS`` read, offset d leaves d idle
+cycles between the read and the disable, which then completes d + 2 cycles
+after the read. Both tests fail on the current design, which drops digests
+there, and are listed in ``dv/known_failures.txt``.
 
 Stash engine
 ------------

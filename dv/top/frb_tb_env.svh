@@ -1172,6 +1172,7 @@ class frb_tb_env;
   endtask
 
   `include "frb_tb_stream_tests.svh"
+  `include "frb_tb_flush_tests.svh"
   `include "frb_tb_atomic_tests.svh"
   `include "frb_tb_maint_tests.svh"
   `include "frb_tb_limit_tests.svh"
@@ -1228,9 +1229,15 @@ class frb_tb_env;
       "top_line_versions": test_line_versions();
       default: begin
         run_stream_test(name, stream_test_found);
-        if (!stream_test_found) run_maint_test(name, maint_test_found);
-        if (!stream_test_found && !maint_test_found) run_limit_test(name, limit_test_found);
-        if (!stream_test_found && !maint_test_found && !limit_test_found) begin
+        flush_test_found = 0;
+        maint_test_found = 0;
+        limit_test_found = 0;
+        if (!stream_test_found) run_flush_test(name, flush_test_found);
+        if (!stream_test_found && !flush_test_found) run_maint_test(name, maint_test_found);
+        if (!stream_test_found && !flush_test_found && !maint_test_found) begin
+          run_limit_test(name, limit_test_found);
+        end
+        if (!(stream_test_found || flush_test_found || maint_test_found || limit_test_found)) begin
           expect_true(0, $sformatf("no test named %s", name));
         end
       end
