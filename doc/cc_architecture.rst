@@ -110,6 +110,8 @@ its flow is disabled. The others go into a queue of ``DB_QUEUE_DEPTH`` (four)
 entries, and ``db_tready`` is high while the queue has room. The queue's flows
 are decoded into ``doorbell_sched_pending``, one bit a flow, high from the
 cycle after a doorbell is taken until the cycle it enters the pipeline.
+``doorbell_pipe_alone`` tells the pipeline that no doorbell waits behind the
+queue's head.
 
 Scheduler
 =========
@@ -139,7 +141,9 @@ Issue
 
 One event enters a cycle, in this order of priority: a tick of an enabled
 flow in its own cycle, the slots that a running tick or enable owns, a
-register access, and then doorbells and grant attempts in turn. A doorbell
+register access, and then doorbells and grant attempts in turn. The
+doorbell at the queue's head also enters in a tick's refresh slot when it is
+of the tick's flow. A doorbell
 whose flow was held in the last cycle gives up its turn, so the attempt's
 ready signal comes from flops. An event of a flow that is in the pipeline or
 locked for its tick waits. The interlock is a 64-bit mask of active flows,
@@ -195,8 +199,8 @@ Stages
      - Take the event and read the head and sequence rows
    * - S1
      - Stamp the pass with the time, start the four refill products on the
-       low bits of the elapsed time, apply a doorbell's bytes unless they
-       overflow
+       low bits of the elapsed time, apply the bytes of a doorbell pass, or of
+       a refresh pass that took a doorbell, unless they overflow
    * - S2
      - Finish the refill sums of tokens and products, read the path row,
        work out the grant length min(MSS, unsent)
@@ -213,11 +217,13 @@ Stages
        the scheduler, answer a register access
 
 The decision time of a grant is its pass's S1 cycle, and the grant shows on
-``gr_tvalid`` four cycles later at the earliest. A flow's row can be read
+``gr_tvalid`` four cycles later at the earliest, and at most seven cycles
+later while ``gr_tready`` is high from its decision on. A flow's row can be read
 again the cycle after its pass writes back, seven cycles after its previous
 read, which gives the one-flow grant rate. A doorbell's own pass decides a
 grant when it reserved a credit, so an idle engine grants a new doorbell's
-first packet without waiting for the scheduler.
+first packet without waiting for the scheduler. A doorbell that meets its
+flow's tick is granted from the tick's refresh pass in the same way.
 
 Refill and decision
 -------------------
@@ -236,8 +242,8 @@ Doorbell window
 A grant attempt of a flow is not issued while a doorbell of the flow is
 pending, so every grant decided after a doorbell entered the queue sees it.
 Doorbell passes and a tick's refresh pass bypass that check. They decide a
-grant only when the doorbell queue's head has not waited for the last four
-cycles, or when the grant takes a whole MSS, which is the same whether or not
+grant only when no doorbell is queued behind the head, when the head has not
+waited for the last four cycles, or when the grant takes a whole MSS, which is the same whether or not
 a later doorbell has been applied. Together these keep every grant with a
 time of t + 8 or later after the doorbells taken at t.
 
@@ -249,7 +255,9 @@ the rotated order, and a refresh pass after the last path is written. Each
 path's slot reads the head and path rows, refills the path to the tick's
 cycle, and hands it with the feedback kind captured in the tick's cycle to
 the rate datapath, whose result is written back in S6. The refresh pass then
-reads the new row, recomputes the eligibility time and may decide a grant. The slots of a running
+reads the new row, recomputes the eligibility time and may decide a grant.
+When the doorbell at the queue's head is of the tick's flow, the refresh pass
+takes it and applies its bytes as a doorbell pass does. The slots of a running
 tick are owned, so no other event takes them, and the parameters that a tick
 reads are held in a copy in the registers until the tick is done.
 
@@ -350,6 +358,8 @@ Budgets
      - One event a cycle, doorbells and attempts in turn, ticks one slot in
        16 at the shortest period plus their paths and refresh pass
    * - Doorbell to ``gr_tvalid``, idle
-     - The intake's queue, the doorbell's own pass to S4, and the FIFO
+     - The intake's queue, the doorbell's own pass to S4, and the FIFO.
+       Beside the flow's tick, the lock, the tick's K path slots and the
+       refresh pass to S4 and the FIFO, at most K + 18 cycles
    * - Flops
      - Under 6,000 outside the RAM macros, measured by ``make synth-cc``

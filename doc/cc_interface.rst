@@ -232,7 +232,9 @@ Grant order
 
 Grants leave in the order they were decided, and their ``TIME`` values rise
 strictly from one grant to the next, whatever their flows. A grant's ``TIME``
-lies before the cycle in which the grant first shows on ``gr_tvalid``. So
+lies before the cycle in which the grant first shows on ``gr_tvalid``.
+While ``gr_tready`` stays high, a grant shows on ``gr_tvalid`` at most 7
+cycles after its ``TIME``. So
 grants of one flow leave in sequence order, and every byte of a doorbell
 that is applied is granted exactly once while the flow stays enabled.
 
