@@ -671,7 +671,10 @@ Swap sequence
    maintenance controller on the slot's origin, and the slot becomes IDLE
    with its done pulse.
 
-``SLOT_CMD`` RETIRE follows steps 3 and 5 for the ACTIVE slot. ARM copies the
+``SLOT_CMD`` RETIRE follows steps 3 and 5 for the ACTIVE slot. A digest of
+the retiring bank that is still in the input register when RETIRE is
+accepted keeps that bank, and the marker waits until the digest has entered
+the hash stage. ARM copies the
 partition's mode into the slot, hands a ZERO by range over the bank to the
 same origin and leaves the slot CLEARING until the done pulse. The range of a
 bank is ``[B/64, B/64 + 4 * L * 2^K / 64)`` in lines.
@@ -680,14 +683,15 @@ The digest that starts a swap completes its handshake before it waits, as
 *Fribourg-LLC interface*, section Digests, specifies. Deciding at the port
 would put the 16-bit epoch compare on a path from ``dig_tdata`` to
 ``dig_tready``, and the port delays of the constraints leave no time for it.
-No later digest passes the held one, and a held digest is dropped and counted
-when you clear ``ENABLE``.
+The input register records ``ENABLE`` with the digest at its handshake. No
+later digest passes the held one, and a digest that waits for slot ``NEXT``
+is dropped and counted when you clear ``ENABLE``.
 
 Flop count
 ----------
 
-Counted from the structures above, the engine holds about 1,990 flops outside
-its queues: 1,664 for the active seeds, 65 for the input register, 115 for
+Counted from the structures above, the engine holds about 2,000 flops outside
+its queues: 1,664 for the active seeds, 68 for the input register, 115 for
 the hash stage and about 150 for the registers and slots. The four queues take
 968 more (four entries of 59 bits and their pointers a slice), which the
 flop table under `Budgets`_ counts with the engine.

@@ -1409,7 +1409,7 @@ is 32768 to 65535.
 
    * - Case
      - Outcome
-   * - ``SKETCH_CTRL.ENABLE`` clear
+   * - ``SKETCH_CTRL.ENABLE`` clear when the digest is accepted
      - Accepted and dropped, ``CNT_DIGEST_DROP`` counts it and
        ``IRQ_STATUS.DIGEST_DROP`` is set
    * - Older
@@ -1434,8 +1434,8 @@ its epoch between ``dig_tdata`` and ``dig_tready`` would leave too little of
 the cycle for the port's input delay.
 
 If ``NEXT`` is never armed, the port stays held. If you clear
-``SKETCH_CTRL.ENABLE`` while a digest is held, that digest is dropped and
-counted.
+``SKETCH_CTRL.ENABLE`` while a digest waits for slot ``NEXT`` to become
+READY, that digest is dropped and counted.
 
 Setting up and flushing
 -----------------------
