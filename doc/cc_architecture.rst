@@ -223,7 +223,8 @@ again the cycle after its pass writes back, seven cycles after its previous
 read, which gives the one-flow grant rate. A doorbell's own pass decides a
 grant when it reserved a credit, so an idle engine grants a new doorbell's
 first packet without waiting for the scheduler. A doorbell that meets its
-flow's tick is granted from the tick's refresh pass in the same way.
+flow's tick is granted from the tick's refresh pass in the same way when no
+other doorbell waits behind it in the queue.
 
 Refill and decision
 -------------------
@@ -243,9 +244,12 @@ A grant attempt of a flow is not issued while a doorbell of the flow is
 pending, so every grant decided after a doorbell entered the queue sees it.
 Doorbell passes and a tick's refresh pass bypass that check. They decide a
 grant only when no doorbell is queued behind the head, when the head has not
-waited for the last four cycles, or when the grant takes a whole MSS, which is the same whether or not
-a later doorbell has been applied. Together these keep every grant with a
-time of t + 8 or later after the doorbells taken at t.
+waited for the last four cycles, or when the grant takes a whole MSS, which
+is the same whether or not a later doorbell has been applied. Together these
+keep every grant with a time of t + 8 or later after the doorbells taken at
+t. A whole-MSS grant can still come before an older doorbell of its flow
+that waits behind the head, so within one MSS of 2^32 unsent bytes that
+doorbell's overflow drop can differ from the order that the window gives.
 
 Ticks
 -----
@@ -360,6 +364,7 @@ Budgets
    * - Doorbell to ``gr_tvalid``, idle
      - The intake's queue, the doorbell's own pass to S4, and the FIFO.
        Beside the flow's tick, the lock, the tick's K path slots and the
-       refresh pass to S4 and the FIFO, at most K + 18 cycles
+       refresh pass to S4 and the FIFO, at most K + 18 cycles for a doorbell
+       alone in the queue
    * - Flops
      - Under 6,000 outside the RAM macros, measured by ``make synth-cc``

@@ -232,11 +232,11 @@ Grant order
 
 Grants leave in the order they were decided, and their ``TIME`` values rise
 strictly from one grant to the next, whatever their flows. A grant's ``TIME``
-lies before the cycle in which the grant first shows on ``gr_tvalid``.
-While ``gr_tready`` stays high, a grant shows on ``gr_tvalid`` at most 7
-cycles after its ``TIME``. So
+lies before the cycle in which the grant first shows on ``gr_tvalid``. So
 grants of one flow leave in sequence order, and every byte of a doorbell
-that is applied is granted exactly once while the flow stays enabled.
+that is applied is granted exactly once while the flow stays enabled. While
+``gr_tready`` is high from a grant's ``TIME`` on, the grant shows on
+``gr_tvalid`` at most 7 cycles after its ``TIME``.
 
 Rate control
 ============
