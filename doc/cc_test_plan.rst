@@ -338,6 +338,17 @@ Tests
        each write to complete without wait states, and checks after each
        tick that the additive increase used the value of the last write
        completed before it
+   * - ``cc_latency_pair``
+     - One fixed-rate flow alone, with MSS 1,024 and its tokens at
+       ``BURST``, takes two doorbells of 100 bytes, the second 1, 2 or 4
+       cycles after the first. The first is taken d cycles before the
+       flow's tick, for every d from 40 down to -16, at K = 1 and K = 4,
+       which gives 342 pairs, each with the engine idle before it. The
+       latency from the first doorbell's handshake to the flow's first
+       grant on ``gr_tvalid`` is judged against 24 cycles, and the test
+       prints it by K, gap and d. The grants must carry exactly the 200
+       bytes, both in the scoreboard and in the model's unsent bytes. The
+       test fails if fewer pairs than planned were judged
    * - ``cc_random_1`` to ``_4``
      - Three rounds each. A round draws the global parameters and 4 to 16
        flows with any K, MSS, mode and maximum, and runs doorbells of random
@@ -404,7 +415,7 @@ Performance
    * - Doorbell taken to its first grant on ``gr_tvalid``, engine idle,
        tokens available, at every offset from the flow's own tick
      - at most 24 cycles
-     - ``cc_latency``
+     - ``cc_latency``, ``cc_latency_pair``
 
 ``cc_perf_many`` counts the grants whose ``TIME`` lies in a window of 8,000
 cycles and requires every flow to hold unsent bytes at its end.
@@ -472,6 +483,14 @@ their stimulus differs where a test draws it.
        (lower at two offsets of the simulator's K = 3 sweep), so it is
        above the limit for d from 7 down to -K, at 9 to 12 offsets of each
        sweep. The 40 doorbells away from the tick reach 14 cycles.
+     - ``make test``
+   * - Grant latency, two doorbells of one flow (``cc_latency_pair``)
+     - at most 24 cycles
+     - Fails in both, with the same figures. At every gap the latency is
+       6 cycles for d from 40 down to 8 and 18 + K + d cycles for d from 7
+       down to -2, so the worst is 26 cycles at K = 1 and 29 cycles at
+       K = 4, both at d = 7. It is above the limit for d from 7 down to
+       7 - K, at 2 offsets of each gap at K = 1 and 5 at K = 4
      - ``make test``
 
 Cover points

@@ -22,6 +22,17 @@ class frb_cc_tb_tests extends frb_cc_tb_corner;
   int sweep_late;
   longint sweep_earliest;
 
+  // Pairs of doorbells: bytes of each, offsets of the first from the tick,
+  // gaps to the second, and tries at one offset and gap
+  localparam int PAIR_BYTES = 100;
+  localparam int PAIR_HIGH = 40;
+  localparam int PAIR_LOW = -16;
+  localparam int PAIR_OFFSETS = PAIR_HIGH - PAIR_LOW + 1;
+  localparam int PAIR_GAPS = 3;
+  localparam int PAIR_TRIES = 4;
+  localparam int PAIR_FLOWS = 2;
+  int pair_single;
+
   function new(virtual frb_cc_tb_if vif);
     super.new(vif);
   endfunction
@@ -630,6 +641,185 @@ class frb_cc_tb_tests extends frb_cc_tb_corner;
                   sweep_worst[i], sweep_worst_offset[i]));
   endtask
 
+  function int pair_gap(int index);
+    return index == 2 ? 4 : index + 1;
+  endfunction
+
+  function int pair_gap_index(longint gap);
+    for (int i = 0; i < PAIR_GAPS; i++) if (pair_gap(i) == gap) return i;
+    return -1;
+  endfunction
+
+  // Two doorbells of flow f, the first due in cycle at and the second gap
+  // cycles after it, with the engine idle. Gives the handshake cycles of
+  // both and the latency from the first to the flow's first grant.
+  task pair_sample(int f, longint at, int gap, output bit done, output longint first,
+                   output longint second, output int latency);
+    frb_cc_tb_flow fl = score.flow[f];
+    longint count = score.latency_samples;
+    longint granted = fl.granted;
+    longint grants = fl.grants;
+    longint least;
+    longint most;
+    done = 0;
+    first = -1;
+    second = -1;
+    latency = -1;
+    doorbell(f, PAIR_BYTES, at);
+    doorbell(f, PAIR_BYTES, at + gap);
+    while (score.latency_samples == count && now() < at + 2000) cycles(1);
+    if (score.latency_samples == count) begin
+      expect_true(0, $sformatf("flow %0d: no grant within 2000 cycles of a doorbell pair due in cycle %0d",
+                               f, at));
+      return;
+    end
+    latency = int'(score.latency_last);
+    first = score.latency_from[f];
+
+    // Wait for both doorbells' bytes to be granted and the grants to leave
+    while ((!db.idle() || fl.unsent() > 0 || vif.gr_tvalid === 1'b1) && now() < at + 4000) cycles(1);
+    second = fl.door_cycle[fl.door_cycle.size() - 1];
+    expect_true(fl.unsent() == 0 && fl.granted - granted == 2 * PAIR_BYTES, $sformatf(
+                "flow %0d: pair due in cycle %0d granted %0d bytes, %0d left, expected %0d", f, at,
+                fl.granted - granted, fl.unsent(), 2 * PAIR_BYTES));
+    if (fl.grants - grants == 1) pair_single++;
+    cycles(LATENCY_QUIET);
+
+    // The model must leave no byte of the flow unsent in any history
+    least = longint'(frb_cc_model_unsent(f, 32'(now()), 0));
+    most = longint'(frb_cc_model_unsent(f, 32'(now()), 1));
+    expect_true(least == 0 && most == 0, $sformatf(
+                "flow %0d: model holds %0d to %0d bytes unsent after the grants of a pair due in cycle %0d",
+                f, least, most, at));
+    done = 1;
+  endtask
+
+  // Two doorbells of one flow alone, taken near its tick a few cycles
+  // apart, at K = 1 and 4 with full tokens
+  task test_latency_pair();
+    int pair_flow[PAIR_FLOWS] = '{9, 46};
+    int pair_paths[PAIR_FLOWS] = '{1, 4};
+    int latency[PAIR_FLOWS][PAIR_GAPS][PAIR_OFFSETS];
+    bit seen[PAIR_FLOWS][PAIR_GAPS][PAIR_OFFSETS];
+    int tries[PAIR_GAPS][PAIR_OFFSETS];
+    int worst[PAIR_FLOWS][PAIR_GAPS];
+    int worst_offset[PAIR_FLOWS][PAIR_GAPS];
+    int over[PAIR_FLOWS][PAIR_GAPS];
+    int planned = PAIR_FLOWS * PAIR_GAPS * PAIR_OFFSETS;
+    int judged = 0;
+    int pairs = 0;
+    int moved = 0;
+    int overall = 0;
+    bit done = 1;
+    score.lateness_limit = LATENESS_LIMIT;
+    pair_single = 0;
+    foreach (seen[k, i, j]) begin
+      seen[k][i][j] = 0;
+      latency[k][i][j] = 0;
+    end
+
+    for (int k = 0; k < PAIR_FLOWS && done; k++) begin
+      int f = pair_flow[k];
+      int left = PAIR_GAPS * PAIR_OFFSETS;
+      longint fill;
+      foreach (tries[i, j]) tries[i][j] = 0;
+      start_flow(f, pair_paths[k], 1, 1024, 'hFFFFF);
+
+      // Fill the tokens to BURST
+      fill = (score.get(REG_BURST) * TOKEN_ONE + score.flow[f].rate - 1) / score.flow[f].rate;
+      cycles(int'(fill) + 16);
+      $display("[%0d] latency pair: flow %0d alone, K = %0d, fixed rate, MSS 1024, %0d doorbell pairs of %0d bytes planned",
+               now(), f, pair_paths[k], left, PAIR_BYTES);
+
+      // Take in each period every pair that still fits after the last one
+      while (left > 0 && done) begin
+        longint tick = score.next_tick(f, now() + PAIR_HIGH + 2);
+        for (int d = PAIR_HIGH; d >= PAIR_LOW && done; d--) begin
+          for (int i = 0; i < PAIR_GAPS && done; i++) begin
+            longint first;
+            longint second;
+            int value;
+            int offset;
+            int gap_index;
+            if (seen[k][i][PAIR_HIGH - d] || tries[i][PAIR_HIGH - d] >= PAIR_TRIES ||
+                tick - d <= now())
+              continue;
+            tries[i][PAIR_HIGH - d]++;
+            pair_sample(f, tick - d, pair_gap(i), done, first, second, value);
+            if (!done) break;
+            pairs++;
+
+            // Judge the pair at the offset and gap of its handshakes
+            offset = int'(tick - first);
+            gap_index = pair_gap_index(second - first);
+            if (first != tick - d || second - first != pair_gap(i)) moved++;
+            if (offset > PAIR_HIGH || offset < PAIR_LOW || gap_index < 0) continue;
+            if (!seen[k][gap_index][PAIR_HIGH - offset]) judged++;
+            if (!seen[k][gap_index][PAIR_HIGH - offset] ||
+                value > latency[k][gap_index][PAIR_HIGH - offset])
+              latency[k][gap_index][PAIR_HIGH - offset] = value;
+            seen[k][gap_index][PAIR_HIGH - offset] = 1;
+            if (pairs % 32 == 0)
+              $display("[%0d] latency pair: %0d pairs, %0d of %0d offsets and gaps judged", now(),
+                       pairs, judged, planned);
+          end
+        end
+
+        // Count what is left to try
+        left = 0;
+        foreach (tries[i, j]) if (!seen[k][i][j] && tries[i][j] < PAIR_TRIES) left++;
+      end
+
+      // Runs of equal latency from the highest offset down, then the worst
+      for (int i = 0; i < PAIR_GAPS; i++) begin
+        worst[k][i] = 0;
+        worst_offset[k][i] = 0;
+        over[k][i] = 0;
+        for (int j = 0; j < PAIR_OFFSETS;) begin
+          int last = j;
+          string note = latency[k][i][j] > 24 ? ", above 24" : "";
+          string range = $sformatf("%0d", PAIR_HIGH - j);
+          while (last + 1 < PAIR_OFFSETS && seen[k][i][last + 1] == seen[k][i][j] &&
+                 latency[k][i][last + 1] == latency[k][i][j])
+            last++;
+          if (last > j) range = $sformatf("%0d to %0d", PAIR_HIGH - j, PAIR_HIGH - last);
+          if (seen[k][i][j])
+            $display("[%0d] latency pair K = %0d, g = %0d: d %s: %0d cycles%s", now(), pair_paths[k],
+                     pair_gap(i), range, latency[k][i][j], note);
+          else
+            $display("[%0d] latency pair K = %0d, g = %0d: d %s not met", now(), pair_paths[k],
+                     pair_gap(i), range);
+          j = last + 1;
+        end
+        for (int j = 0; j < PAIR_OFFSETS; j++) begin
+          if (!seen[k][i][j]) continue;
+          if (latency[k][i][j] > 24) over[k][i]++;
+          if (latency[k][i][j] > worst[k][i]) begin
+            worst[k][i] = latency[k][i][j];
+            worst_offset[k][i] = PAIR_HIGH - j;
+          end
+        end
+        if (worst[k][i] > overall) overall = worst[k][i];
+        $display("[%0d] latency pair K = %0d, g = %0d: worst %0d cycles at d = %0d, %0d offsets above 24",
+                 now(), pair_paths[k], pair_gap(i), worst[k][i], worst_offset[k][i], over[k][i]);
+      end
+      disable_flow(f);
+      wait_not_busy(f);
+    end
+    $display("[%0d] latency pair: worst %0d cycles, %0d of %0d offsets and gaps judged over %0d pairs, %0d pairs taken off their planned cycles, %0d pairs granted in one grant (limit 24)",
+             now(), overall, judged, planned, pairs, moved, pair_single);
+    final_check();
+
+    // Judge after the final check, because a failed check stops the run in
+    // Verilator
+    expect_true(judged == planned, $sformatf("%0d of %0d offsets and gaps judged", judged, planned));
+    for (int k = 0; k < PAIR_FLOWS; k++)
+      for (int i = 0; i < PAIR_GAPS; i++)
+        expect_true(over[k][i] == 0, $sformatf(
+                    "K = %0d, g = %0d: grant latency above 24 cycles at %0d offsets from the tick, worst %0d cycles at d = %0d",
+                    pair_paths[k], pair_gap(i), over[k][i], worst[k][i], worst_offset[k][i]));
+  endtask
+
   // ------------------------------------------------------------------
   // Test list
   // ------------------------------------------------------------------
@@ -669,6 +859,7 @@ class frb_cc_tb_tests extends frb_cc_tb_corner;
       "cc_perf_one": test_perf_one();
       "cc_perf_pacing": test_perf_pacing();
       "cc_latency": test_latency();
+      "cc_latency_pair": test_latency_pair();
       default: expect_true(0, $sformatf("no test named %s", name));
     endcase
   endtask

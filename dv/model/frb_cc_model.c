@@ -1938,6 +1938,37 @@ uint32_t frb_cc_model_expected_rate(uint32_t flow, uint32_t path, int target) {
   return rate;
 }
 
+uint32_t frb_cc_model_unsent(uint32_t flow, uint32_t cycle, int most) {
+  model_t *copy;
+  model_t *saved = M;
+  const flow_t *f;
+  uint64_t value;
+
+  ensure_init();
+  copy = (model_t *)malloc(sizeof(model_t));
+  if (!copy) {
+    printf("FATAL: model: out of memory\n");
+    exit(1);
+  }
+  copy_model(copy, M);
+  M = copy;
+  M->quiet = 1;
+  advance(unwrap(cycle, M->now));
+
+  /* Count the doorbells that a history has yet to apply as unsent in its most */
+  f = &M->flow[flow & 63u];
+  value = most ? 0 : UNSENT_MAX;
+  for (int h = 0; h < f->hyps; h++) {
+    uint64_t high = f->hyp[h].high;
+    for (int k = f->hyp[h].applied; k < f->pending_count; k++) high += f->pending[k].bytes;
+    value = most ? (high > value ? high : value) : (f->hyp[h].low < value ? f->hyp[h].low : value);
+  }
+  free_model(copy);
+  free(copy);
+  M = saved;
+  return (uint32_t)(value < UNSENT_MAX ? value : UNSENT_MAX);
+}
+
 void frb_cc_model_print_errors(int on) { print_errors = on; }
 
 uint32_t frb_cc_model_wait(uint32_t deficit, uint32_t rate) {

@@ -33,6 +33,10 @@ int frb_cc_model_errors(void);
 int frb_cc_model_checks(void);
 uint32_t frb_cc_model_expected_rate(uint32_t flow, uint32_t path, int target);
 
+/* Unsent bytes of a flow with the events up to cycle applied, the least or
+   the most over the doorbell histories that fit the grants seen */
+uint32_t frb_cc_model_unsent(uint32_t flow, uint32_t cycle, int most);
+
 /* Estimated cycles for a deficit of tokens to refill at a rate, by the reciprocal table */
 uint32_t frb_cc_model_wait(uint32_t deficit, uint32_t rate);
 

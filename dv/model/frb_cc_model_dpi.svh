@@ -39,6 +39,11 @@ import "DPI-C" function int unsigned frb_cc_model_expected_rate(
   input int unsigned path,
   input int target
 );
+import "DPI-C" function int unsigned frb_cc_model_unsent(
+  input int unsigned flow,
+  input int unsigned cycle,
+  input int most
+);
 import "DPI-C" function int unsigned frb_cc_model_wait(
   input int unsigned deficit,
   input int unsigned rate

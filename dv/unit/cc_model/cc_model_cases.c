@@ -392,6 +392,16 @@ static void case_tied_tokens(void) {
 }
 
 /* Doorbells of flow 3 at 300 (first bytes) and 310 (second bytes), a grant in the window at TIME 313 */
+static void expect_unsent(uint32_t flow, uint32_t when, uint32_t least, uint32_t most) {
+  uint32_t low = frb_cc_model_unsent(flow, when, 0);
+  uint32_t high = frb_cc_model_unsent(flow, when, 1);
+  if (low != least || high != most) {
+    failures++;
+    printf("ERROR: unsent(%u, %u) is %u to %u, worked by hand as %u to %u\n", flow, when, low, high, least,
+           most);
+  }
+}
+
 static void window_start(uint32_t first, uint32_t second) {
   write_flow(FLOW_CONFIG(3), config(1, 1, 1000), 0);
   enable(3);
@@ -405,12 +415,16 @@ static void case_doorbell_window(void) {
   window_start(300, 500);
   grant(313, 3, 0, 300, 0);
   grant(330, 3, 0, 500, 300);
+  expect_unsent(3, 320, 500, 500);
+  expect_unsent(3, 340, 0, 0);
   end_case("window_unseen", 600, 1);
 
   /* The grant saw it: 800 bytes at once */
   begin_case("window_seen");
   window_start(300, 500);
+  expect_unsent(3, 312, 300, 800);
   grant(313, 3, 0, 800, 0);
+  expect_unsent(3, 340, 0, 0);
   end_case("window_seen", 600, 1);
 
   /* 500 bytes match neither */
@@ -442,6 +456,7 @@ static void case_doorbell_window(void) {
   begin_case("window_undrained");
   window_start(300, 500);
   grant(313, 3, 0, 300, 0);
+  expect_unsent(3, 340, 500, 500);
   plant();
   end_case("window_undrained", 600, 1);
 }
