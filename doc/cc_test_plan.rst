@@ -93,7 +93,7 @@ Checks of the testbench
        The 64 cycles are the testbench's own figure, far above the 24-cycle
        grant latency, so that only an eligibility estimate later than the
        true time exceeds it. In the last runs the worst was 22 cycles in
-       ``cc_smoke``, while doorbells of the flow kept arriving, and 24
+       ``cc_smoke``, while doorbells of the flow kept arriving, and 10
        cycles in ``cc_latency``
    * - Counters
      - ``CNT_DOORBELLS``, ``CNT_DOORBELL_DROPS``, ``CNT_GRANTS``,
@@ -477,12 +477,12 @@ their stimulus differs where a test draws it.
      - ``make test``
    * - Grant latency (``cc_latency``)
      - at most 24 cycles
-     - Fails in both. The worst is 36 cycles, at K = 4 with the doorbell
-       taken 7 cycles before the tick, over 20,480 doorbells of the sweeps.
-       The latency is 25 + K + d cycles for d from 7 down to -11 - K
-       (lower at two offsets of the simulator's K = 3 sweep), so it is
-       above the limit for d from 7 down to -K, at 9 to 12 offsets of each
-       sweep. The 40 doorbells away from the tick reach 14 cycles.
+     - 22 cycles in both, at K = 4 with the doorbell taken 7 cycles before
+       the tick, over 20,480 doorbells of the sweeps (19, 20, 21 and 22
+       cycles for K = 1 to 4). A doorbell taken d cycles before the tick
+       waits K + 11 + d cycles for d from 7 down to the tick's refresh
+       slot, and 12 cycles at most when it just misses that slot. The 40
+       doorbells away from the tick reach 7 cycles.
      - ``make test``
    * - Grant latency, two doorbells of one flow (``cc_latency_pair``)
      - at most 24 cycles
