@@ -347,8 +347,8 @@ The seed is fixed in the test list, so a failing run can be repeated.
 
 Each testbench has a cycle watchdog. The top level stops a test after 20,000
 cycles with transactions open and no response, after 400,000 cycles in all
-(1,500,000 for ``top_mixed_*``),
-or once it has counted more than 20 errors. The two flush sweeps raise that
+(1,500,000 for ``top_mixed_*`` and 800,000 for ``top_sketch_flush_epoch``),
+or once it has counted more than 20 errors. The three flush sweeps raise that
 limit (``+error_limit``, and ``+verilator+error+limit`` for Verilator) so that
 every offset reports before the test ends. The slice testbench stops after
 20,000 cycles without progress with ops open, or at 2,000,000 cycles. ``tb_ports`` has a stall
@@ -1668,12 +1668,23 @@ slot reads IDLE.
        cycles, while reads of other lines in the bank's sets push bank lines
        out. The port must hold digests back at least once, so that updates
        wait for fills.
+   * - ``top_sketch_flush_epoch``
+     - Slot 0 ACTIVE at epoch E and slot 1 READY. In case A a digest of E + 1
+       starts a bank swap with ``SKETCH_CTRL`` cleared right behind its
+       handshake, and ``SKETCH_EPOCH`` is written to E + 2 while the new
+       bank's seeds load. Case B writes E instead. Case C sends 48 digests of
+       E as in ``top_sketch_flush_fills``, with slot 1 READY, and writes
+       E - 1 while the last one waits for room. RETIRE of the ACTIVE slot
+       follows each write. At every offset ``CNT_DIGEST_DROP`` must stay at
+       zero, ``SLOT_STATUS`` and ``SKETCH_EPOCH`` must read as in the model
+       (no swap in case C), and every counter of each retired bank must hold
+       the exact sums.
    * - ``top_streams``
      - Both stream ports offered data for 2,000 cycles with both engines off:
        each digest and record taken is counted as dropped (2,000 digests and
        500 records in the last run)
 
-In the two flush sweeps every offset starts from reset with a new bank, and
+In the three flush sweeps every offset starts from reset with a new bank, and
 the test fails unless each offset has had its bank check and its drop check.
 At offset d from the handshake, the setup phase of the disable falls d cycles
 after the handshake cycle, so the write completes d + 1 cycles after it. At
@@ -1681,8 +1692,19 @@ offset 0 the digest is offered together with the disable once ``dig_tready``
 reads high, and the round is repeated, up to four times, when the handshake
 misses that cycle. From the ``SLOT_STATUS`` read, offset d leaves d idle
 cycles between the read and the disable, which then completes d + 2 cycles
-after the read. Both tests fail on the current design, which drops digests
-there, and are listed in ``dv/known_failures.txt``.
+after the read.
+
+In ``top_sketch_flush_epoch`` the last digest is offered together with the
+clear, as at offset 0 above. Offset d leaves d idle cycles between the
+completion of the clear and the ``SKETCH_EPOCH`` write, which then completes
+d + 2 cycles after the clear. An offset counts only when ``dig_tready`` is
+still low in the cycle in which that write completes, so that the digest is
+still in the engine when the epoch changes. Otherwise the round is repeated,
+up to six times. The test also counts the bank checks (two in cases A and B,
+one in case C) and the three register checks of every offset, and fails if
+any is missing. It fails on the current design, which drops the digest in
+cases A and B and swaps to slot 1 in case C, and is listed in
+``dv/known_failures.txt``.
 
 Stash engine
 ------------
