@@ -96,6 +96,8 @@ module frb_sketch
   logic                                       slot_pipe_next_ready;
   logic                                       slot_pipe_loading;
   logic                                       slot_pipe_retire;
+  logic                                       slot_pipe_epoch_write;
+  logic                                       slot_pipe_next_slot;
   logic        [ NUM_SLOTS-1:0]               slot_pipe_marker_req;
   sketch_cfg_t [ NUM_SLOTS-1:0]               slot_pipe_cfg;
   logic        [ NUM_SLOTS-1:0]               pipe_slot_marker_take;
@@ -124,6 +126,7 @@ module frb_sketch
   logic                                       in_current;
   logic                                       in_advance;
   logic                                       in_close;
+  logic                                       in_close_slot;
   logic                                       bank_slot;
   logic                                       room;
   logic        [ NUM_SLOTS-1:0]               marker_held;
@@ -172,6 +175,8 @@ module frb_sketch
       .slot_pipe_next_ready  (slot_pipe_next_ready),
       .slot_pipe_loading     (slot_pipe_loading),
       .slot_pipe_retire      (slot_pipe_retire),
+      .slot_pipe_epoch_write (slot_pipe_epoch_write),
+      .slot_pipe_next_slot   (slot_pipe_next_slot),
       .slot_pipe_marker_req  (slot_pipe_marker_req),
       .slot_pipe_cfg         (slot_pipe_cfg),
       .pipe_slot_marker_take (pipe_slot_marker_take),
@@ -197,7 +202,9 @@ module frb_sketch
       .hash_pipe_negate    (hash_pipe_negate)
   );
 
-  // Classify the digest in the input register by serial epoch arithmetic
+  // Classify the digest in the input register by serial epoch arithmetic. Its
+  // first cycle here still sees the epoch and the slots of its handshake, and a
+  // digest that has its bank is closed when a RETIRE or an epoch write lands.
   assign in_delta = in_digest_q.epoch - slot_pipe_epoch;
   assign in_open = in_valid_q && in_enable_q && !in_closed_q;
   assign in_late = in_delta[EPOCH_W-1];
@@ -218,10 +225,15 @@ module frb_sketch
 
   assign room = &queue_room;
 
-  // Close the digest of the active bank that a RETIRE finds still waiting here.
-  // It keeps its bank, whatever the epoch becomes, and holds that bank's marker
-  // until it has left, so the retire never starts before its update is applied.
-  assign in_close = slot_pipe_retire && in_current && !in_advance;
+  // Close the digest of the active bank that a RETIRE or a SKETCH_EPOCH write
+  // finds still waiting here. It keeps its bank, whatever the epoch and the slot
+  // states become, and holds that bank's marker until it has left, so the retire
+  // never starts before its update is applied. An epoch write in the cycle of the
+  // digest's own swap wins over the swap's epoch, so it closes the digest on the
+  // incoming slot.
+  assign in_close = ((slot_pipe_retire || slot_pipe_epoch_write) && in_current && !in_advance)
+      || (slot_pipe_epoch_write && pipe_slot_swap_go);
+  assign in_close_slot = pipe_slot_swap_go ? slot_pipe_next_slot : slot_pipe_active_slot;
   assign bank_slot = in_closed_q ? in_closed_slot_q : slot_pipe_active_slot;
   assign marker_held = in_closed_q ? (NUM_SLOTS'(1) << in_closed_slot_q) : '0;
 
@@ -257,7 +269,7 @@ module frb_sketch
       in_closed_slot_q <= 1'b0;
     end else if (in_close) begin
       in_closed_q      <= 1'b1;
-      in_closed_slot_q <= slot_pipe_active_slot;
+      in_closed_slot_q <= in_close_slot;
     end else if (in_advance) begin
       in_closed_q <= 1'b0;
     end

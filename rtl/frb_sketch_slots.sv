@@ -36,6 +36,8 @@ module frb_sketch_slots
     output logic                                        slot_pipe_next_ready,
     output logic                                        slot_pipe_loading,
     output logic                                        slot_pipe_retire,
+    output logic                                        slot_pipe_epoch_write,
+    output logic                                        slot_pipe_next_slot,
     output logic        [NUM_SLOTS-1:0]                 slot_pipe_marker_req,
     output sketch_cfg_t [NUM_SLOTS-1:0]                 slot_pipe_cfg,
     input  logic        [NUM_SLOTS-1:0]                 pipe_slot_marker_take,
@@ -144,6 +146,7 @@ module frb_sketch_slots
   logic                                         write;
   logic                                         refused;
   logic                                         write_ok;
+  logic                                         epoch_write;
   logic                                         access_done;
   logic                                         data_slot;
   logic                                         data_read_issue;
@@ -301,6 +304,8 @@ module frb_sketch_slots
   assign access_done = regs_skt_acc_valid && skt_regs_acc_ready;
   assign write_ok = access_done && write && !refused;
 
+  assign epoch_write = write_ok && (sel == SEL_EPOCH);
+
   for (genvar slot = 0; slot < NUM_SLOTS; slot++) begin : g_cmd_go
     assign arm_go[slot] = write_ok && (sel == SEL_CMD) && (cmd == CMD_ARM)
         && (cmd_slot == 1'(slot));
@@ -320,7 +325,7 @@ module frb_sketch_slots
       if (write_ok && (sel == SEL_CTRL)) begin
         enable_q <= merged[0];
       end
-      if (write_ok && (sel == SEL_EPOCH)) begin
+      if (epoch_write) begin
         epoch_q <= merged[EPOCH_W-1:0];
       end else if (pipe_slot_swap_go) begin
         epoch_q <= pipe_slot_swap_epoch;
@@ -530,6 +535,8 @@ module frb_sketch_slots
   assign slot_pipe_next_ready   = (state_q[next_q] == ST_READY);
   assign slot_pipe_loading      = load_q || capture_q;
   assign slot_pipe_retire       = (retire_go != '0);
+  assign slot_pipe_epoch_write  = epoch_write;
+  assign slot_pipe_next_slot    = next_q;
   assign slot_pipe_marker_req   = marker_req_q;
   assign slot_pipe_cfg          = cfg_q;
 

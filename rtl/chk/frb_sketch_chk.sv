@@ -41,6 +41,8 @@ module frb_sketch_chk
     input logic                             digest_drop,
     input logic                             digest_advance,
     input logic       [           1:0]      retire_go,
+    input logic                             swap_go,
+    input logic                             next_slot,
     input logic       [           1:0]      marker_take
 );
 
@@ -64,11 +66,17 @@ module frb_sketch_chk
   logic [           1:0]                        step_retiring_idle;
   logic [           1:0]                        in_state_clearing;
   logic                                         held_enabled_q;
+  logic [          15:0]                        held_epoch_q;
+  logic                                         held_active_q;
+  logic                                         held_slot_q;
+  logic                                         started_q;
+  logic                                         started_slot_q;
   logic [           1:0]                        owed_q;
-  logic [          15:0]                        digest_delta;
-  logic                                         digest_older;
-  logic                                         digest_new_bank;
-  logic [           1:0]                        digest_current;
+  logic [          15:0]                        held_delta;
+  logic                                         held_older;
+  logic                                         held_current;
+  logic                                         bound;
+  logic                                         bound_slot;
 
   assign mnt_fire = skt_mnt_cmd_valid & mnt_skt_cmd_ready;
   assign req_fire = skt_slc_req_valid & slc_skt_req_ready;
@@ -105,33 +113,46 @@ module frb_sketch_chk
     end
   end
 
-  // Classify the held digest against the slots
-  assign digest_delta = digest_epoch - epoch;
-  assign digest_older = digest_delta[15];
-  assign digest_new_bank = (digest_delta != '0)
-      || ((slot_state[0] != ST_ACTIVE) && (slot_state[1] != ST_ACTIVE));
-  for (genvar slot = 0; slot < 2; slot++) begin : g_current
-    assign digest_current[slot] = (digest_delta == '0) && (slot_state[slot] == ST_ACTIVE);
-  end
-
-  // Remember ENABLE at the handshake, and the bank that a RETIRE left the held digest owing
+  // Remember ENABLE, the epoch and the ACTIVE slot at the handshake, the slot
+  // that the held digest's own swap made ACTIVE, and the bank that a RETIRE left
+  // the held digest owing
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       held_enabled_q <= 1'b0;
+      held_epoch_q   <= '0;
+      held_active_q  <= 1'b0;
+      held_slot_q    <= 1'b0;
+      started_q      <= 1'b0;
+      started_slot_q <= 1'b0;
       owed_q         <= '0;
     end else begin
       if (dig_tvalid && dig_tready) begin
         held_enabled_q <= enable;
+        held_epoch_q   <= epoch;
+        held_active_q  <= (slot_state[0] == ST_ACTIVE) || (slot_state[1] == ST_ACTIVE);
+        held_slot_q    <= (slot_state[1] == ST_ACTIVE);
+        started_q      <= 1'b0;
+      end else if (swap_go && !bound) begin
+        started_q      <= 1'b1;
+        started_slot_q <= next_slot;
       end
       for (int slot = 0; slot < 2; slot++) begin
         if (digest_drop || digest_advance) begin
           owed_q[slot] <= 1'b0;
-        end else if (retire_go[slot] && digest_valid && held_enabled_q && digest_current[slot]) begin
+        end else if (retire_go[slot] && digest_valid && bound && (bound_slot == 1'(slot))) begin
           owed_q[slot] <= 1'b1;
         end
       end
     end
   end
+
+  // Classify the held digest as it was at the handshake. It has its bank when
+  // it was current then or once its own swap has run.
+  assign held_delta = digest_epoch - held_epoch_q;
+  assign held_older = held_delta[15];
+  assign held_current = (held_delta == '0) && held_active_q;
+  assign bound = held_enabled_q && (held_current || started_q);
+  assign bound_slot = started_q ? started_slot_q : held_slot_q;
 
   // Digest port
   a_no_digest_before_walk :
@@ -144,12 +165,26 @@ module frb_sketch_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     digest_valid && !held_enabled_q |-> digest_drop);
 
-  // A digest taken while ENABLE is set is dropped only when older, or when it
-  // waits for slot NEXT after ENABLE has been cleared
+  // A digest taken while ENABLE is set is dropped when it was older at the
+  // handshake, and otherwise only while it waits for slot NEXT after ENABLE has
+  // been cleared
+  a_older_digest_dropped :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    digest_valid && held_enabled_q && held_older |-> digest_drop);
   a_enabled_digest_drop :
   assert property (@(posedge clk) disable iff (!rst_n)
-    digest_drop && held_enabled_q |->
-      digest_older || (digest_new_bank && !next_ready && !enable));
+    digest_drop && held_enabled_q |-> held_older || (!bound && !next_ready && !enable));
+
+  // A digest that has its bank starts no other and goes to it, whatever RETIRE
+  // and SKETCH_EPOCH writes do in the meantime
+  a_bound_digest_no_swap :
+  assert property (@(posedge clk) disable iff (!rst_n) swap_go |-> !bound);
+  for (genvar slot = 0; slot < 2; slot++) begin : g_bound
+    a_bound_digest_bank :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      digest_advance && bound && (bound_slot == 1'(slot)) |=> hash_valid_q && !hash_marker
+        && (hash_bank == 1'(slot)));
+  end
 
   // A digest owed to a retiring bank reaches that bank ahead of its marker
   for (genvar slot = 0; slot < 2; slot++) begin : g_owed
@@ -344,7 +379,7 @@ bind frb_sketch frb_sketch_chk u_frb_sketch_chk (
     .queue_push_ready   (queue_push_ready),
     .pipe_slot_swap_wait(pipe_slot_swap_wait),
     .slot_state         (u_slots.state_q),
-    .digest_late        (in_valid_q && in_enable_q && in_delta[EPOCH_W-1]),
+    .digest_late        (in_drop && in_enable_q && in_late),
     .enable             (slot_pipe_enable),
     .epoch              (slot_pipe_epoch),
     .next_ready         (slot_pipe_next_ready),
@@ -353,5 +388,7 @@ bind frb_sketch frb_sketch_chk u_frb_sketch_chk (
     .digest_drop        (skt_regs_digest_drop),
     .digest_advance     (in_advance),
     .retire_go          (u_slots.retire_go),
+    .swap_go            (pipe_slot_swap_go),
+    .next_slot          (slot_pipe_next_slot),
     .marker_take        (pipe_slot_marker_take)
 );
