@@ -672,9 +672,9 @@ Swap sequence
    with its done pulse.
 
 ``SLOT_CMD`` RETIRE follows steps 3 and 5 for the ACTIVE slot. A digest of
-the retiring bank that is still in the input register when RETIRE is
-accepted keeps that bank, and the marker waits until the digest has entered
-the hash stage. ARM copies the
+the ACTIVE bank that is still in the input register when RETIRE or a
+``SKETCH_EPOCH`` write is accepted keeps that bank, and the bank's marker
+waits until the digest has entered the hash stage. ARM copies the
 partition's mode into the slot, hands a ZERO by range over the bank to the
 same origin and leaves the slot CLEARING until the done pulse. The range of a
 bank is ``[B/64, B/64 + 4 * L * 2^K / 64)`` in lines.

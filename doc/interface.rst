@@ -844,7 +844,8 @@ SKETCH_CTRL
    * - 0
      - ``ENABLE``
      - Digests are processed. While it is clear, every digest is accepted and
-       dropped.
+       dropped. A digest accepted before a clear is still applied, and may
+       still start a bank swap (section Digests).
 
 Writes are always accepted.
 
@@ -862,7 +863,9 @@ SKETCH_EPOCH
      - ``EPOCH``
      - The current epoch. The engine updates it at every bank swap.
 
-A write while ``SKETCH_CTRL.ENABLE`` is set is refused with PSLVERR.
+A write while ``SKETCH_CTRL.ENABLE`` is set is refused with PSLVERR. A write
+applies to the digests accepted after it, and a digest accepted earlier keeps
+the class and bank that it had when it was accepted.
 
 SLOT_CMD
 --------
@@ -1398,8 +1401,8 @@ at retire, so a retired bank stays in memory until you reuse its range.
 Digests
 -------
 
-The engine compares a digest's epoch ``E`` with ``SKETCH_EPOCH`` (``C``) in
-serial arithmetic on 16 bits. With ``D = (E - C) mod 2^16``, the digest is
+The engine compares a digest's epoch ``E`` with ``SKETCH_EPOCH`` (``C``) as
+it is when the digest is accepted, in serial arithmetic on 16 bits. With ``D = (E - C) mod 2^16``, the digest is
 current when ``D`` is 0, newer when ``D`` is 1 to 32767, and older when ``D``
 is 32768 to 65535.
 
@@ -1451,7 +1454,10 @@ A typical sequence is:
    counters from memory through AXI, then reprogram and arm it for a later
    epoch.
 #. To flush the last epoch without starting a new one, clear
-   ``SKETCH_CTRL.ENABLE`` and issue ``SLOT_CMD`` RETIRE for the ACTIVE slot.
+   ``SKETCH_CTRL.ENABLE``, read ``SLOT_STATUS`` and issue ``SLOT_CMD``
+   RETIRE for the slot that it shows ACTIVE. A digest accepted before the
+   clear may have started a bank swap, so the slot that was ACTIVE before
+   may already be RETIRING.
 
 The block refuses a ``PART_MASKp`` write that would empty the mask of a
 slot's partition from ARM until the slot is IDLE again. Keep the two slots'

@@ -322,13 +322,17 @@ controller have checkers of their own. The FIFO checker keeps its own copy of
 the entries and checks that each pop gives the oldest. The properties proved
 by ``make formal`` (section Formal proofs) are among these assertions.
 
-``frb_sketch_chk`` adds 14 assertion statements for the sketch engine, some
+``frb_sketch_chk`` adds 22 assertion statements for the sketch engine, some
 repeated for each slice or slot. They hold flits and maintenance commands
 stable until taken, keep row r in slice r, allow one command an origin, send
 no update of a bank after its EPOCH marker until the slot is armed again, hand
 over a retire only after every marker of its slot is acknowledged, keep
 ``dig_tready`` low before the walk ends and while a swap waits, and let only a
-``SLOT_DATA`` read wait.
+``SLOT_DATA`` read wait. They also record each digest's class, epoch and bank
+at its handshake, and require that a digest is dropped exactly when it was
+older or taken with ``ENABLE`` clear, or waits for slot ``NEXT`` after a
+clear, that it goes to the bank that its class gave it, and that no marker of
+that bank passes it.
 
 ``frb_slice_chk`` is bound to every slice and holds the cover points that span
 the slice's units (section Cover points). It reads the T2 outcome of the tag
@@ -1702,9 +1706,9 @@ still low in the cycle in which that write completes, so that the digest is
 still in the engine when the epoch changes. Otherwise the round is repeated,
 up to six times. The test also counts the bank checks (two in cases A and B,
 one in case C) and the three register checks of every offset, and fails if
-any is missing. It fails on the current design, which drops the digest in
-cases A and B and swaps to slot 1 in case C, and is listed in
-``dv/known_failures.txt``.
+any is missing. It failed on the design before an accepted ``SKETCH_EPOCH``
+write kept the waiting digest's bank, which dropped the digest in cases A
+and B and swapped to slot 1 in case C.
 
 Stash engine
 ------------
