@@ -1430,6 +1430,12 @@ Sketch engine
    * - A digest older than the active epoch dropped while the engine is enabled
      - ``c_late_digest_dropped``
      - ``top_sketch_epochs``, ``sketch_drops``, ``sketch_random`` and 3 more
+   * - A RETIRE accepted while a digest of the active bank waits in the input register
+     - ``c_retire_behind_digest``
+     - ``top_sketch_flush_start``, ``top_sketch_flush_fills``
+   * - A ``SKETCH_EPOCH`` write accepted while a digest of the active bank waits in the input register
+     - ``c_epoch_write_behind_digest``
+     - ``top_sketch_flush_epoch``
 
 Stash engine
 ------------

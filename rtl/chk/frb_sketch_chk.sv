@@ -40,6 +40,8 @@ module frb_sketch_chk
     input logic       [          15:0]      digest_epoch,
     input logic                             digest_drop,
     input logic                             digest_advance,
+    input logic                             digest_close,
+    input logic                             epoch_write,
     input logic       [           1:0]      retire_go,
     input logic                             swap_go,
     input logic                             next_slot,
@@ -350,6 +352,12 @@ module frb_sketch_chk
   c_late_digest_dropped :
   cover property (@(posedge clk) disable iff (!rst_n) digest_late);
 
+  c_retire_behind_digest :
+  cover property (@(posedge clk) disable iff (!rst_n) digest_close && (retire_go != '0));
+
+  c_epoch_write_behind_digest :
+  cover property (@(posedge clk) disable iff (!rst_n) digest_close && epoch_write);
+
 endmodule
 
 bind frb_sketch frb_sketch_chk u_frb_sketch_chk (
@@ -387,6 +395,8 @@ bind frb_sketch frb_sketch_chk u_frb_sketch_chk (
     .digest_epoch       (in_digest_q.epoch),
     .digest_drop        (skt_regs_digest_drop),
     .digest_advance     (in_advance),
+    .digest_close       (in_close),
+    .epoch_write        (slot_pipe_epoch_write),
     .retire_go          (u_slots.retire_go),
     .swap_go            (pipe_slot_swap_go),
     .next_slot          (slot_pipe_next_slot),
