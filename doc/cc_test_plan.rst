@@ -626,6 +626,7 @@ checker of ``rtl/cc/chk``.
      - An APB access has its setup phase in cycle 0 after reset
      - ``cc_reset``, ``cc_reset_traffic``, ``cc_coupled_limit``,
        ``cc_random_*``
+
 The points are declared by the checkers of the engine. The last column
 names tests that hit each point in a Verilator run of every test of
 ``dv/cc/tests.txt`` with the checkers' cover properties counted. Every point

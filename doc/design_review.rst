@@ -457,6 +457,65 @@ Every named test is run by ``make test``.
        or not, and expects it refused. It failed on the design before the fix,
        where beats 2 and 3 read zero, the evicted line as memory holds it.
 
+Sketch flush change
+-------------------
+
+A digest taken while ``SKETCH_CTRL.ENABLE`` was set could be dropped by the
+documented flush, because the input stage tested the live ``ENABLE`` while the
+digest waited in its register and a RETIRE's marker could pass it. The repair
+records ``ENABLE`` with the digest at its handshake and keeps a digest of the
+retiring bank ahead of that bank's marker. It was given, with the
+requirements and the two cache documents, to a reviewer who had no part in it
+and who worked RETIRE against a digest waiting for room, for seed loading and
+for slot ``NEXT``, ``ENABLE`` cleared and set again, ``SKETCH_EPOCH`` writes,
+pending markers of both slots, the drop count and reset in each case. The
+three findings are S1 to S3.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 27 25
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - S1
+     - Slot 0 is ACTIVE at epoch 5 and slot 1 is READY. A digest of epoch 6
+       starts the swap and waits while slot 1's seeds load. Software clears
+       ``ENABLE`` and writes ``SKETCH_EPOCH`` = 7, which is legal while
+       ``ENABLE`` is clear. The digest is now compared with 7, found older
+       and dropped. Written lower (4), the epoch makes the digest look newer
+       and it is dropped as waiting for ``NEXT``. A current digest held
+       behind full row queues starts a swap that nobody asked for.
+     - high
+     - An accepted ``SKETCH_EPOCH`` write keeps the waiting digest on the
+       bank that was ACTIVE, as a RETIRE does, so every digest is classified
+       against the epoch at its acceptance. *Fribourg-LLC interface*,
+       sections Digests and SKETCH_EPOCH, say so.
+     - ``top_sketch_flush_epoch``: the three cases with the epoch write
+       from 0 to 12 cycles after the clear, checking the drop count, the
+       epoch, the slot states and every counter of each retired bank. It
+       failed on the design before the fix in every case and offset.
+   * - S2
+     - A newer digest taken in the cycle in which the write that clears
+       ``ENABLE`` completes still starts its swap, so the slot that software
+       thought ACTIVE is already RETIRING and its RETIRE is refused.
+     - low
+     - None in the design, which follows the rule that ``ENABLE`` counts at
+       the handshake. *Fribourg-LLC interface*, section Setting up and
+       flushing, tells software to retire the slot that ``SLOT_STATUS``
+       shows ACTIVE after the clear.
+     - Not covered by a test. The model follows the same rule.
+   * - S3
+     - The sketch checker judged a drop as older against the live epoch, so
+       it passed on S1.
+     - medium
+     - The checker captures the digest's class at its handshake and asserts
+       the drop rule against it.
+     - The sketch checker's assertions in every top-level test. With the
+       fix removed from a copy of the RTL, they fire in cases A to C.
+
 Reduction engine
 ================
 
@@ -778,3 +837,84 @@ engine architecture*. Every test named below is in ``dv/cc`` and is run by
      - ``cc_disable_timeout``: the sequence, with path 2 staying up and the
        rates checked after the next ticks. ``cc_random_*``: enable and
        disable in mid-traffic under feedback storms.
+
+Grant latency beside the tick
+-----------------------------
+
+A doorbell taken from seven cycles before its flow's tick until the tick's
+refresh pass waited for the tick's lock, path slots and refresh pass, and got
+its first grant up to 36 cycles after it was taken, against 24. The refresh
+pass now applies the doorbell at the queue's head when it is of the tick's
+flow, and a doorbell or refresh pass counts as settled when no doorbell waits
+behind the head. The change was given, with the requirements and the
+engine's two documents, to a reviewer who had no part in it and who worked
+doorbells queued behind the head, the doorbell window, overflow in the
+refresh pass, disables and register accesses beside the refresh slot, the
+grant FIFO's credit, reset, the turn between doorbells and attempts, and the
+latency and grant-show budgets. The findings are G1 to G6.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 27 25
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - G1
+     - One flow, K = 1, tokens at the burst. Doorbells of 100 bytes are
+       taken 7 and 6 cycles before its tick. The refresh pass applies the
+       first, but the second waits behind it, so the pass is not settled and
+       grants nothing. The first grant comes from the second doorbell's own
+       pass, 26 cycles after the first doorbell (K + 25 in general).
+     - medium
+     - None yet. A pass would have to apply every doorbell of its flow that
+       the window requires, with an overflow check for each. The miss is
+       listed in the README's known issues.
+     - ``cc_latency_pair``: pairs of doorbells of one flow around its tick,
+       listed as a known failure.
+   * - G2
+     - The refresh pass applies a doorbell of exactly one MSS, is not
+       settled because a second doorbell of 2^32 - 500 bytes waits behind it,
+       and grants the whole MSS. The second doorbell is then checked against
+       unsent bytes already reduced by that grant and is taken, where the
+       window's order would drop it as an overflow.
+     - low
+     - None. Doorbell passes already granted a whole MSS in the same way,
+       and the change extends it to the refresh pass. Listed in the README's
+       known issues.
+     - Not covered. No test reaches unsent counts near 2^32 under traffic.
+   * - G3
+     - A doorbell of another flow waiting behind the head makes the refresh
+       pass unsettled, although only doorbells of the pass's own flow matter
+       to its grant.
+     - low
+     - None. It costs latency only when other flows' doorbells are queued,
+       which the latency figure excludes. Listed in the README's known
+       issues.
+     - Not covered.
+   * - G4
+     - After the refresh pass takes a doorbell that was held, the held flag
+       stays set for a cycle, so the next head gives up its turn to a grant
+       attempt once.
+     - low
+     - None. It delays the next doorbell by one cycle and starves nothing.
+     - Not covered.
+   * - G5
+     - The architecture said that a doorbell meeting its flow's tick is
+       granted from the refresh pass within K + 18 cycles, which holds only
+       for a doorbell alone in the queue.
+     - low
+     - *Fribourg-LLC congestion-control engine architecture*, sections
+       Stages and Budgets, state the condition.
+     - ``cc_latency``: one doorbell at every offset from the tick for K = 1
+       to 4, each judged against 24 cycles.
+   * - G6
+     - The interface's grant-show bound did not say from when ``gr_tready``
+       must be high.
+     - low
+     - *Fribourg-LLC congestion-control engine interface*, section Grant
+       order, counts from the grant's ``TIME`` with ``gr_tready`` high from
+       then on.
+     - The grant checker's ``a_gr_show_bound`` in every test of the engine.
