@@ -585,6 +585,10 @@ checker of ``rtl/cc/chk``.
      - A doorbell's own pass decides a grant
      - ``cc_latency``, ``cc_smoke``, ``cc_coupled_limit``,
        ``cc_random_*``
+   * - ``c_refresh_doorbell_grant``
+     - A tick's refresh pass applies a doorbell of its flow and decides a
+       grant
+     - ``cc_latency``, ``cc_latency_pair``, ``cc_random_*``, ``cc_perf_many``
    * - ``c_overflow_drop``
      - A doorbell is dropped because it would overflow the unsent bytes
      - ``cc_errors``

@@ -423,12 +423,13 @@ You can run the steps alone with `make pnr-cc-synth`, `make pnr-cc-flow`,
 
 - `top_fill_bandwidth` fails: fills reach 12.3 GB/s against the required 16 GB/s, because the 256-bit memory read channel caps fills at 12.8 GB/s at 400 MHz.
 - Four formal checks are bounded, because their full proofs did not finish in the time tried (between about 7 and 25 minutes): `cb` to 13 cycles, `tracker` to 11, `mshr_replay` to 10 and `op_pool` to 8. A planted MSHR replay fault that first shows in the eleventh cycle passes `mshr_replay`, and only the checker assertions in `slice_random` find it. The `tracker` check uses 4 of the 32 read slots, two IDs and no write bursts, and the `cb` check models the tag pipeline by its rules. One MSHR a line is proved only under the tag pipeline's allocation rule, which is asserted in simulation and not proved, and the op pool's wait bound counts round-robin grants, not cycles.
-- Timing of the whole block is known only from the synthesis layout estimate (+63.9 ps). Before wide nets are buffered, synthesis reports -421.9 ps, on a path in the order tracker's slot arbiter.
+- Timing of the whole block is known only from the synthesis layout estimate (+69.3 ps). Before wide nets are buffered, synthesis reports -399.0 ps, on the path from the register block's access flops to `apb_prdata`.
 - The layout times the ports against a virtual clock aligned with the slice's clock tree, so the real margins depend on the top-level clock tree. The reset port is not timed, so recovery and removal at the slice's flops are not checked.
 - Gate-level simulation runs the synthesized netlist without delays or timing checks, and relies on the simulator taking the macro models' inputs from before the clock edge.
 - No write-back entry is reserved for a maintenance op at issue, so the retire of a fully dirty bank lowers the digest rate to 0.738 a cycle while it runs (`top_perf_swap`).
 - The sketch rate beside the full stash stream (0.824 row updates a cycle per slice, `top_perf_stash`) clears its target of 0.8 by a small margin.
 - While a fill beat is written, every data-stage write in the slice waits a cycle, because there is one write bus per line half.
+- A digest that waits for slot `NEXT` when a clear of `SKETCH_CTRL.ENABLE` takes effect is dropped, but one whose slot `NEXT` becomes READY in that same cycle starts its bank instead. The reference model learns that `NEXT` is READY only from a `SLOT_STATUS` read, so it would drop such a digest. No test makes the two meet.
 - An engine's maintenance command is accepted only when it starts, so the engine holds it while it is queued. SLVERR answers to an engine's own command are not reported, because the engines have no error input. The mask refusals make such an answer unreachable.
 - The documents do not state what a register-file macro returns when one row is read and written in the same cycle. The PLRU RAM relies on reading the old word, as the simulation models give it.
 - Cover points are counted in Verilator only. Four of them stand for their event through a condition their checker can see: `c_first_cycle_transfer`, `c_stash_meets_read`, `c_swap_while_clearing` and `c_reset_ops_open` (*Fribourg-LLC test plan*, section Cover points).
@@ -450,11 +451,13 @@ You can run the steps alone with `make pnr-cc-synth`, `make pnr-cc-flow`,
 - Reduction engine: the slot protocol model leaves out the CLEAR walk, enable and disable, malformed packets, N = 1 and other slots, and the accumulator model leaves out the packet buffer, the lane arithmetic, slots beyond 0 to 2 and version 1 of slots 1 and 2 (a model with slots 0 to 3 passed in 354 s, over the five-minute limit) (*Fribourg-LLC reduction engine protocol models*).
 - Reduction engine: no cover point shows a backlog draining at full rate, which only `reduce_backlog_drain` and `reduce_accum_rate` measure. The count of reads that meet a queued write of their bank in `reduce_accum_random_*` is derived from the op stream, not seen in the design, and its floor of 3 is low.
 - Congestion-control engine: attempts of a flow are held while a doorbell of the flow waits in the intake, which is what bounds the doorbell window. A flow that gets a doorbell every six cycles or so can therefore go more than a hundred cycles without a grant (121 cycles were seen in `cc_smoke`), and is then served only by its doorbells' own passes. The plan sets no figure for this case, and `cc_smoke` counts a flow as ready again only eight cycles after its last doorbell.
-- Congestion-control engine: a doorbell's own pass whose queue head has waited may still grant a whole MSS, which is the same with or without later doorbells. Within one MSS of 2^32 unsent bytes, such a grant can come before an older doorbell is applied, and that doorbell's overflow drop can then differ from the order the model assumes. No test reaches unsent counts that high under traffic.
+- Congestion-control engine: a doorbell pass or a tick's refresh pass whose queue head has waited may still grant a whole MSS, which is the same with or without later doorbells. Within one MSS of 2^32 unsent bytes, such a grant can come before an older doorbell of its flow is applied, and that doorbell's overflow drop can then differ from the order the model assumes. No test reaches unsent counts that high under traffic.
+- Congestion-control engine: `cc_latency_pair` fails. When two doorbells of one flow are taken 1 to 4 cycles apart, the first 7 down to 7 - K cycles before the flow's tick, the tick's refresh pass applies the first but is not settled, because the second waits behind it, and the first grant comes from the second doorbell's own pass: 18 + K + d cycles after the first doorbell, up to 29 cycles at K = 4 against the specification's 24. A pass would have to apply every doorbell of its flow that the window requires, each with its own overflow check, to meet it. One doorbell alone meets the figure at every offset (`cc_latency`).
+- Congestion-control engine: a refresh pass counts every doorbell queued behind the head, of any flow, when it judges whether it is settled, so a doorbell of another flow in the queue can delay a grant of the tick's flow to that doorbell's own pass. The latency figure leaves other flows' traffic out. After the refresh pass takes a doorbell that was held, the next doorbell at the head gives up one turn to a grant attempt.
 - Congestion-control engine: two deliberate test bugs are waived. Row 73 changes the reset value of a flop that is read only after it has been loaded, which was argued by reading, not proved by the equivalence checker. Row 80 delays an enable beside a running tick by one cycle, within the interface's bound, so no test judged by the specification can see it; it is not equivalent.
 - Congestion-control engine: the byte counter's saturation at 2^26 - 1 is not reached by any test (one branch of 342).
 - Congestion-control engine: the model cannot check that a grant decided four cycles or more before a disable completes actually leaves, nor the round-robin order. It accepts either value of a counter or interrupt bit for 64 cycles after its event, so the rule that an event meeting a clearing write keeps the bit set is only partly checked. The 32-bit time counter's wrap is exercised in the unit testbenches of the tick walker and the scheduler only.
 - Congestion-control engine: the pacing test opens each path's 100,000-cycle window at the path's first grant. With a window at an arbitrary start, the slowest paths (about 13 grants in the window) would read about 97% even when paced exactly.
 - Congestion-control engine: the formal proofs restate the checkers' assertions as immediate assertions in their wrappers, because the proof front end does not read the checkers' concurrent assertions, and the match was checked by reading. The refill arithmetic (`a_refill` and `a_take` of the refill checker) is not proved: its k-induction ran out of time at 400 s with two solvers. `cc_interlock` cuts the flow-state RAMs out, so every read is free except that a row's path count is legal.
-- Congestion-control engine: the synthesis layout estimate leaves +7.7 ps at 400 MHz. Before wide nets are buffered, synthesis reports -254 ps, on the path from the tick walker's lock flow through the event pipeline's issue to its first stage and the head RAM's read address.
+- Congestion-control engine: the synthesis layout estimate leaves +12.1 ps at 400 MHz. Before wide nets are buffered, synthesis reports -127.7 ps, on the path from the event pipeline's reciprocal register through the eligibility wait's multiplier.
 - Congestion-control engine: `db_tready` and `fb_tready` follow `rst_n` directly so that they are high in cycle 0, which puts a timed path from the reset port to two outputs. Recovery and removal at the engine's flops are not checked, and the routed netlist has not been simulated: the netlist tests run the synthesized netlist without delays. The 50 ps early input delay costs about 1,000 hold buffers, and the real margins depend on the logic beside the engine. Sign-off relies on the router's DRC count.
