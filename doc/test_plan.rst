@@ -1248,10 +1248,12 @@ The last column names up to three of the tests that hit the point in the last
 with every test, which does not count them.
 
 The last ``make coverage`` run, by ``.ci/run`` on a fresh clone of release
-1.0, hit all 94 points. Line coverage of the RTL was 100% (616 of 616 points)
-and branch coverage 100% (886 of 886 points). The test columns below were
-written from an earlier run, before the slice's events were registered, and
-name tests that hit each point then.
+1.2.1, hit all 96 points. Line coverage of the RTL was 100% (619 of 619
+points) and branch coverage 100% (894 of 894 points). The test columns below
+were written from an earlier run, before the slice's events were registered,
+and name tests that hit each point then, except the two points of a digest
+waiting in the sketch engine's input register, which name the tests of the
+last run.
 Three points on two lines are waived in ``dv/coverage_waivers.txt``, with
 their reasons: both arms of the MSHR list-read guard, whose else arm needs a
 pool index that the op pool never issues, and the default arm of the stash
