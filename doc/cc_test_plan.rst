@@ -83,13 +83,14 @@ Checks of the testbench
        accepted TIMEOUT the path is judged afresh from its first grant after
        the tick that takes it down.
    * - Grant promptness
-     - In ``cc_smoke``, ``cc_slow_pacing``, ``cc_doorbell_window`` and
-       ``cc_latency``, where the sink is always ready, each grant of a
-       fixed-rate flow without time-outs is decided at most 64 cycles after
-       the flow became ready. The flow is ready once a path's tokens, as
-       the testbench follows them from the grants, reach zero, once it holds
-       bytes, once its previous grant is decided, and a window D after its
-       last doorbell, because its own doorbells hold it in the pipeline.
+     - In ``cc_smoke``, ``cc_slow_pacing``, ``cc_doorbell_window``,
+       ``cc_disable_window`` and ``cc_latency``, where the sink is always
+       ready, each grant of a fixed-rate flow without time-outs is decided
+       at most 64 cycles after the flow became ready. The flow is ready
+       once a path's tokens, as the testbench follows them from the grants,
+       reach zero, once it holds bytes, once its previous grant is decided,
+       and a window D after its last doorbell, because its own doorbells
+       hold it in the pipeline.
        The 64 cycles are the testbench's own figure, far above the 24-cycle
        grant latency, so that only an eligibility estimate later than the
        true time exceeds it. In the last runs the worst was 22 cycles in
@@ -225,7 +226,7 @@ What is tested where
    * - Grant backpressure, full grant FIFO, full doorbell queue
      - ``cc_queues``, ``cc_disable_queued``, ``cc_random_*``
    * - Enable and disable in mid-traffic
-     - ``cc_disable_queued``, ``cc_random_*``
+     - ``cc_disable_queued``, ``cc_disable_window``, ``cc_random_*``
    * - Parameter changes in mid-traffic
      - ``cc_random_*``
    * - Pacing bound
@@ -311,6 +312,18 @@ Tests
        and feedback, and let its grants leave. ``FLOW_STATUS`` is then
        polled, and no read set up more than 32 cycles after the flow's last
        grant left may show ``BUSY``
+   * - ``cc_disable_window``
+     - One fixed-rate flow at the top rate with MSS 64, at K = 1 and K = 4,
+       is enabled and filled 16 times and granted until its grant ``TIME``
+       values have a steady spacing. The write that disables it then
+       completes in cycle c, 0 to 15 cycles after a grant's ``TIME`` (or a
+       whole number of spacings after it, when that grant shows too late to
+       aim at). No grant may have a ``TIME`` after c, no grant due at that
+       spacing by c - 4 may be missing, ``BUSY`` must fall within 32 cycles
+       of the last grant leaving, and ``STATE_UNSENT`` and
+       ``STATE_SEQUENCE`` must then match the grants that left. Every round
+       is kept clear of the tick positions, and the test fails if fewer
+       than 32 rounds were judged
    * - ``cc_queues``
      - Sixteen flows fill the grant FIFO behind a stalled sink, then
        doorbells back to back fill the doorbell queue under bursty and
@@ -607,6 +620,10 @@ checker of ``rtl/cc/chk``.
    * - ``c_disable_with_grants_queued``
      - A flow is disabled while grants of it wait in the grant FIFO
      - ``cc_disable_queued``, ``cc_random_*``
+   * - ``c_grant_in_disable_window``
+     - A grant with a ``TIME`` from c - 3 to c enters the grant FIFO after
+       its flow's disable completed in cycle c
+     - ``cc_disable_window``
    * - ``c_attempt_blocked_by_doorbell``
      - A grant attempt waits while a doorbell takes the pipeline slot
      - ``cc_perf_many``, ``cc_queues``, ``cc_doorbell_window``,
@@ -634,23 +651,25 @@ checker of ``rtl/cc/chk``.
 The points are declared by the checkers of the engine. The last column
 names tests that hit each point in a Verilator run of every test of
 ``dv/cc/tests.txt`` with the checkers' cover properties counted. Every point
-was hit, and every test that this plan aimed at a point hit it. Because
-every test starts its first register access in cycle 0, most tests also hit
-``c_apb_first_cycle``.
+was hit, and every test that this plan aimed at a point hit it. The row of
+``c_grant_in_disable_window`` comes from a later run of ``cc_disable_window``
+alone, counted the same way. Because every test starts its first register
+access in cycle 0, most tests also hit ``c_apb_first_cycle``.
 
-The checkers declare seven more points, which this plan does not aim at. In
-the same run ``c_enable_of_enabled_refused`` was hit by ``cc_registers`` and
-``cc_disable_queued``, ``c_grant_in_disable_window`` by ``cc_random_2``
-and ``cc_random_4``, ``c_param_write_during_tick`` by ``cc_param_writes`` and
-``cc_random_*``, ``c_tick_flow_63`` and ``c_tick_period_wrap`` by most
-tests, and ``c_irq_set_and_clear`` and ``c_two_drops_one_cycle`` by
+The checkers declare six more points, which this plan does not aim at. In
+the full run ``c_enable_of_enabled_refused`` was hit by ``cc_registers``
+and ``cc_disable_queued``, ``c_param_write_during_tick`` by
+``cc_param_writes`` and ``cc_random_*``, ``c_tick_flow_63`` and
+``c_tick_period_wrap`` by most tests, and ``c_irq_set_and_clear`` and ``c_two_drops_one_cycle`` by
 ``cc_errors``.
 
 Known issues
 ============
 
-* The testbench checks that grants decided up to four cycles before a
-  disable leave only through the model.
+* Outside ``cc_disable_window`` the testbench checks only through the model
+  that the grants with a ``TIME`` of c - 4 or earlier leave after a disable
+  completed in cycle c. ``cc_disable_window`` relies on the steady spacing
+  of one flow's grants to tell a lost grant from one that was never due.
 * Reserved bits are tested on the rates, ``BURST``, ``HOLD_TICKS`` and the
   flow registers. For ``PERIOD``, ``ALPHA_SHIFT``, ``RECOVERY_STEPS`` and
   ``BYTE_SHIFT`` only values that are out of range in any field width are

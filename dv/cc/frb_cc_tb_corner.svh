@@ -21,6 +21,28 @@ class frb_cc_tb_corner extends frb_cc_tb_directed;
     t = score.flow[f].last_grant_time;
   endtask
 
+  // Poll FLOW_STATUS of a disabled flow until BUSY falls. No read set up
+  // more than 32 cycles after the flow's last grant left may show BUSY.
+  task poll_until_idle(int f, longint disabled_at, int limit, output longint idle_setup);
+    longint setups[$];
+    logic [31:0] values[$];
+    logic [31:0] data;
+    bit slverr, done;
+    longint setup;
+    do begin
+      apb.transfer(0, flow_reg(f, REG_FLOW_STATUS), '0, 4'h0, data, slverr, done, setup);
+      setups.push_back(setup);
+      values.push_back(data);
+    end while (data[STATUS_BUSY_BIT] && now() < disabled_at + limit);
+    expect_true(!data[STATUS_BUSY_BIT], $sformatf("flow %0d still BUSY %0d cycles after its disable",
+                                                  f, limit));
+    foreach (setups[i])
+      expect_true(!values[i][STATUS_BUSY_BIT] || setups[i] <= score.flow[f].last_taken + 32,
+                  $sformatf("flow %0d BUSY in a read set up in cycle %0d, its last grant left in %0d",
+                            f, setups[i], score.flow[f].last_taken));
+    idle_setup = setups[$];
+  endtask
+
   // ------------------------------------------------------------------
   // Path counts and segment sizes
   // ------------------------------------------------------------------
@@ -254,34 +276,144 @@ class frb_cc_tb_corner extends frb_cc_tb_directed;
     flow_status(9, status);
     expect_true(status[STATUS_BUSY_BIT], "flow 9 not BUSY while its grants wait");
 
-    // Let the grants go and poll until the flow falls idle. BUSY must
-    // fall within 32 cycles of its last grant leaving.
+    // Let the grants go and poll until the flow falls idle
     sink.stall = 0;
     sink.mode = 1;
     begin
-      longint setups[$];
-      logic [31:0] values[$];
-      logic [31:0] data;
-      bit slverr, done;
-      longint setup;
-      do begin
-        apb.transfer(0, flow_reg(9, REG_FLOW_STATUS), '0, 4'h0, data, slverr, done, setup);
-        setups.push_back(setup);
-        values.push_back(data);
-      end while (data[STATUS_BUSY_BIT] && now() < disabled_at + 3000);
-      expect_true(!data[STATUS_BUSY_BIT], "flow 9 still BUSY 3,000 cycles after its disable");
-      foreach (setups[i])
-        expect_true(!values[i][STATUS_BUSY_BIT] || setups[i] <= score.flow[9].last_taken + 32,
-                    $sformatf("flow 9 BUSY in a read set up in cycle %0d, its last grant left in %0d",
-                              setups[i], score.flow[9].last_taken));
+      longint idle_setup;
+      poll_until_idle(9, disabled_at, 3000, idle_setup);
       $display("[%0d] flow 9: last grant left in cycle %0d, first read without BUSY set up in %0d",
-               now(), score.flow[9].last_taken, setups[$]);
+               now(), score.flow[9].last_taken, idle_setup);
     end
     $display("[%0d] flow 9 disabled at %0d, last grant TIME %0d, %0d of %0d bytes granted", now(),
              disabled_at, score.flow[9].last_grant_time, score.flow[9].granted,
              score.flow[9].accepted);
     enable(9);
     doorbell(9, 3000);
+    final_check();
+  endtask
+
+  // ------------------------------------------------------------------
+  // Disable at every offset from a grant
+  // ------------------------------------------------------------------
+
+  localparam int WINDOW_FLOW = 5;
+  localparam int WINDOW_OFFSETS = 16;
+  localparam int WINDOW_STEADY_GAPS = 4;
+  localparam int WINDOW_TICK_MARGIN = 800;
+
+  // The last few gaps between grant TIMEs are equal
+  function bit steady_gaps(longint times[$]);
+    int n = times.size();
+    if (n < WINDOW_STEADY_GAPS + 1) return 0;
+    for (int i = n - WINDOW_STEADY_GAPS; i < n - 1; i++)
+      if (times[i + 1] - times[i] != times[n - 1] - times[n - 2]) return 0;
+    return 1;
+  endfunction
+
+  // One round: enable and fill the flow, wait for a steady spacing of its
+  // grants, and disable it so that the write completes offset cycles after
+  // a grant's TIME. A grant that shows too late to aim at is replaced by
+  // the TIME whole gaps after it.
+  task disable_window_round(int paths, int offset, output bit judged, output int made_late);
+    frb_cc_tb_flow fl = score.flow[WINDOW_FLOW];
+    longint position_step = (longint'(1) << score.period_bits()) / FLOWS;
+    longint next_position = (now() / position_step + 1) * position_step;
+    longint times[$];
+    longint gap, reference, target, completed, idle_setup;
+    longint last_sure = -1;
+    string reference_kind = "derived";
+    string recent = "";
+    logic [31:0] data;
+    judged = 0;
+    made_late = 0;
+
+    // Keep the round clear of every flow's tick position, so that nothing
+    // else takes a pipeline slot and the spacing holds
+    if (next_position - now() < WINDOW_TICK_MARGIN) wait_until(next_position + 4);
+
+    // Enable, fill and wait for a steady spacing
+    enable(WINDOW_FLOW);
+    doorbell(WINDOW_FLOW, 50000);
+    do begin
+      longint t;
+      next_grant(WINDOW_FLOW, t);
+      if (t < 0) return;
+      times.push_back(t);
+    end while (!steady_gaps(times) && times.size() < 40);
+    expect_true(steady_gaps(times), $sformatf(
+                "K = %0d offset %0d: no steady spacing in %0d grants", paths, offset, times.size()));
+    if (!steady_gaps(times)) return;
+    gap = times[$] - times[$-1];
+
+    // Aim the disable's completing cycle
+    reference = times[$];
+    while (reference + offset - 1 < now()) reference += gap;
+    target = reference + offset;
+    wait_until(target - 1);
+    disable_flow(WINDOW_FLOW);
+    completed = fl.disable_cycle;
+    expect_true(completed == target, $sformatf(
+                "K = %0d offset %0d: disable completed in cycle %0d, aimed at %0d", paths, offset,
+                completed, target));
+    poll_until_idle(WINDOW_FLOW, completed, 2000, idle_setup);
+
+    // No grant after the completing cycle. The grants up to the write's
+    // setup cycle keep their spacing, because the engine cannot see the
+    // write earlier, so a gap that reaches past c - 4 is a lost grant.
+    foreach (fl.recent_times[i]) begin
+      longint t = fl.recent_times[i];
+      if (t <= completed - 4) last_sure = t;
+      if (t >= completed - 3 && t <= completed) made_late++;
+      if (t == reference) reference_kind = "seen";
+      if (t >= completed - 3 * gap) recent = {recent, $sformatf(" %0d", t)};
+    end
+    expect_true(fl.last_grant_time <= completed, $sformatf(
+                "K = %0d offset %0d: grant TIME %0d after the disable completed in cycle %0d",
+                paths, offset, fl.last_grant_time, completed));
+    expect_true(last_sure >= 0 && last_sure + gap > completed - 4, $sformatf(
+                "K = %0d offset %0d: last grant TIME at or before c - 4 is %0d, a gap of %0d leaves one out before cycle %0d",
+                paths, offset, last_sure, gap, completed - 4));
+
+    // Bytes of the grants that were not made stay unsent
+    read_state(WINDOW_FLOW, 0, REG_STATE_UNSENT, data);
+    expect_true(longint'(data) == fl.unsent(), $sformatf(
+                "K = %0d offset %0d: STATE_UNSENT %0d after the disable, expected %0d", paths,
+                offset, data, fl.unsent()));
+    read_value(REG_STATE_SEQUENCE, data);
+    expect_true(longint'(data) == fl.granted, $sformatf(
+                "K = %0d offset %0d: STATE_SEQUENCE %0d after the disable, expected %0d", paths,
+                offset, data, fl.granted));
+    $display("[%0d] K = %0d offset %2d: c %0d, reference TIME %0d (%s), gap %0d, last TIMEs%s, %0d from c - 3 to c, idle read at %0d",
+             now(), paths, offset, completed, reference, reference_kind, gap,
+             recent, made_late, idle_setup);
+    judged = 1;
+  endtask
+
+  task test_disable_window();
+    int paths[2] = '{1, 4};
+    int planned = 0;
+    int judged_rounds = 0;
+    int made_late = 0;
+    int rounds_late = 0;
+    score.lateness_limit = LATENESS_LIMIT;
+    set_param(REG_PERIOD, 17);
+    foreach (paths[k]) begin
+      configure(WINDOW_FLOW, paths[k], 1, 64, 'hFFFFF);
+      for (int offset = 0; offset < WINDOW_OFFSETS; offset++) begin
+        bit judged;
+        int late;
+        planned++;
+        disable_window_round(paths[k], offset, judged, late);
+        if (judged) judged_rounds++;
+        if (late > 0) rounds_late++;
+        made_late += late;
+      end
+    end
+    $display("[%0d] disable window: %0d of %0d rounds judged, %0d grants from c - 3 to c made in %0d rounds",
+             now(), judged_rounds, planned, made_late, rounds_late);
+    expect_true(judged_rounds == planned, $sformatf("only %0d of %0d rounds were judged",
+                                                    judged_rounds, planned));
     final_check();
   endtask
 

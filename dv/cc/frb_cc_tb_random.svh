@@ -846,6 +846,7 @@ class frb_cc_tb_tests extends frb_cc_tb_corner;
       "cc_coupled_limit": test_coupled_limit();
       "cc_disable_timeout": test_disable_timeout();
       "cc_disable_queued": test_disable_queued();
+      "cc_disable_window": test_disable_window();
       "cc_queues": test_queues();
       "cc_slow_pacing": test_slow_pacing();
       "cc_param_writes": test_param_writes();

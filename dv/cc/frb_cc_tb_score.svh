@@ -1,5 +1,8 @@
 // Own checks of every grant, byte and counter
 
+// Grant TIMEs kept for each flow
+localparam int RECENT_GRANTS = 16;
+
 class frb_cc_tb_flow;
   int id;
 
@@ -29,6 +32,7 @@ class frb_cc_tb_flow;
   longint grants;
   longint last_grant_time;
   longint last_taken;
+  longint recent_times[$];
 
   // Pacing: bytes granted on each path and the least prefix term seen
   longint path_bytes[PATHS];
@@ -77,6 +81,7 @@ class frb_cc_tb_flow;
     grants = 0;
     last_grant_time = -1;
     last_taken = -1;
+    recent_times.delete();
     worst_margin = -1;
     for (int p = 0; p < PATHS; p++) begin
       path_bytes[p] = 0;
@@ -362,6 +367,8 @@ class frb_cc_tb_score;
     fl.grants++;
     fl.path_grants[p]++;
     fl.last_grant_time = t;
+    fl.recent_times.push_back(t);
+    if (fl.recent_times.size() > RECENT_GRANTS) void'(fl.recent_times.pop_front());
     if (fl.lost_track) return;
 
     // Byte accounting: the sequence, and a length that some set of applied
