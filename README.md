@@ -13,11 +13,12 @@ multipath congestion-control and pacing engine (section Congestion-control
 engine). They share only the generic FIFO, RAM wrappers and arbiter with the
 cache and with each other.
 
-This is release 1.2. It contains the three blocks with every feature below.
-Section Release 1.2 says how the congestion-control engine was signed off,
-section Release 1.1 how the reduction engine was and section Release 1.0 how
-the cache was, and each says which checks were not run or did not pass. The
-RTL of the cache and of the reduction engine is the same as in release 1.1.
+This is release 1.2.1. It contains the three blocks with every feature
+below. Section Release 1.2.1 says what changed since release 1.2 and how it
+was checked, section Release 1.2 how the congestion-control engine was signed
+off, section Release 1.1 how the reduction engine was and section Release 1.0
+how the cache was, and each says which checks were not run or did not pass.
+The RTL of the reduction engine is the same as in release 1.1.
 
 ```
  s0_axi ─► ingress 0 ─ tracker 0 ─┐              ┌─ slice 0 ─┐
@@ -87,6 +88,65 @@ when any of them fails.
 
 The tools behind each step and their versions are described in
 `tools/README.rst`.
+
+## Release 1.2.1
+
+Release 1.2.1 repairs a fault of the cache and a missed target of the
+congestion-control engine, and closes gaps in the specifications. It adds no
+feature.
+
+* The sketch engine no longer loses a digest that it accepted while
+  `SKETCH_CTRL.ENABLE` was set. A digest is judged by `ENABLE` and
+  `SKETCH_EPOCH` as they are when it is accepted, a later clear of `ENABLE`
+  drops only a digest that waits for slot `NEXT`, and a RETIRE or
+  `SKETCH_EPOCH` write lets a waiting digest of the ACTIVE bank go first
+  (*Fribourg-LLC interface*, section Digests). `top_sketch_flush_start`,
+  `top_sketch_flush_fills` and `top_sketch_flush_epoch` failed before the
+  repair and pass now.
+* The congestion-control engine's refresh pass after a tick applies a
+  doorbell of its own flow that waits at the head of the intake, so one
+  doorbell meets the 24-cycle grant latency at every offset from its flow's
+  tick (worst 22 cycles, `cc_latency`, which now sweeps every offset). Two
+  doorbells of one flow beside its tick still miss it (see Known issues).
+  The new timing left the random tests without a grant inside a disable's
+  window, so `cc_disable_window` now disables a flow at every offset from 0
+  to 15 cycles after a grant's `TIME`.
+* The specifications now give the cache ports' outstanding limits as a
+  floor, the cycle that a cache APB access sees, the engine's parameter
+  field widths, the refill of a disabled flow's tokens, what an idle engine
+  means for the grant latency, the time from a grant's decision to
+  `gr_tvalid` (at most 7 cycles) and the time within which a reduction
+  contribution that sends no packet has left the engine (84 cycles). New
+  checker assertions check the last two in every test.
+
+Both repairs were reviewed as changes to the architecture, and the findings
+are in *Fribourg-LLC design review*, sections Sketch flush change and Grant
+latency beside the tick. Each check below was run on the RTL of this release,
+and the continuous-integration run was made on a fresh clone with an empty
+HOME. The commits after it change only documents.
+
+| Check | Make target | Result |
+|---|---|---|
+| Continuous integration, empty HOME | `.ci/run` | passes: lint, elab, 100 test bugs (96 killed, 4 waived), 19 formal checks, coverage of the three blocks and 292 tests in both simulators (580 of 584 runs pass, `top_fill_bandwidth` and `cc_latency_pair` fail as listed), in 20 min on 8 cores |
+| Full-size synthesis of the cache, flop limits and timing estimate | `make synth` | passes: 8,532 flops for the largest slice, 11,615 for the block divided by four, layout estimate +69.3 ps |
+| Netlist tests of the cache and known outputs from an unknown start | `make gls` | passes, 5 of 5 tests |
+| Synthesis of the congestion-control engine, flop limit and timing estimate | `make synth-cc` | passes: 5,584 flops, layout estimate +12.1 ps |
+| Netlist tests of the engine and known outputs from an unknown start | `make gls-cc` | passes, 29 of 29 tests |
+| Layout of the whole engine, both corners, routing and DRC | `make pnr-cc` | passes, at the first attempt |
+| Equivalence of the routed engine with its RTL | `make pnr-cc` | proved |
+
+These checks were not run or did not pass:
+
+* `cc_latency_pair` fails, as listed in `dv/known_failures.txt`, and is not
+  in the engine's netlist test list.
+* The slice's layout was not run again, because no file of the slice
+  changed. The sketch engine lies outside the slices.
+* The reduction engine's synthesis was run again by `make synth` and gave
+  the figures of release 1.1. Its layout and netlist tests were not run
+  again, because its RTL did not change.
+* The protocol models (`make model`) were not run again. They model neither
+  the sketch engine nor the congestion-control engine.
+* The routed netlists have not been simulated.
 
 ## Release 1.2
 
@@ -189,15 +249,15 @@ These sign-off checks were not run or did not pass:
 | Digests a cycle while a fully dirty bank retires | none set | 0.738 (`top_perf_swap`) | `make test` |
 | Reset walk, reset to STATUS.INIT_DONE | at most 1,024 cycles | 513 cycles (`top_reset_access`) | `make test` |
 | Fill bandwidth, streaming misses, 100-cycle memory | about 16 GB/s | 12.3 GB/s (`top_fill_bandwidth`, fails) | `make test` |
-| Tests passing, simulator and Verilator | every one | 402 of 404 runs of 202 tests; `top_fill_bandwidth` fails in both, as listed in `dv/known_failures.txt` | `make test` |
+| Tests passing, simulator and Verilator | every one | 408 of 410 runs of 205 tests; `top_fill_bandwidth` fails in both, as listed in `dv/known_failures.txt` | `make test` |
 | Flops per slice instance, outside macros | under 12,000 | 8,532 | `make synth` |
 | Flops of the whole block divided by four | under 12,000 | 11,615 | `make synth` |
 | Flops of a slice's coalescing buffer and lane ALU | none set (estimate 4,250) | 4,344 | `make synth` |
-| Worst setup slack at 400 MHz, slow corner, synthesis layout estimate | not negative | +63.9 ps | `make synth` |
-| Netlist tests passing, and unknown control outputs in and after reset | every one, none | 5 of 5, none of 27 (291,948 cells) | `make gls` |
-| Line coverage of the RTL | at least 90% | 100%, 616 of 616 points, 1 waived | `make coverage` |
-| Branch coverage of the RTL | at least 90% | 100%, 886 of 886 points, 2 waived | `make coverage` |
-| Cover points of the test plan | every one hit | 94 of 94 hit | `make coverage` |
+| Worst setup slack at 400 MHz, slow corner, synthesis layout estimate | not negative | +69.3 ps | `make synth` |
+| Netlist tests passing, and unknown control outputs in and after reset | every one, none | 5 of 5, none of 27 (292,764 cells) | `make gls` |
+| Line coverage of the RTL | at least 90% | 100%, 619 of 619 points, 1 waived | `make coverage` |
+| Branch coverage of the RTL | at least 90% | 100%, 894 of 894 points, 2 waived | `make coverage` |
+| Cover points of the test plan | every one hit | 96 of 96 hit | `make coverage` |
 | Formal proofs at small sizes | every one proved, none bounded or undecided | 11 of 11 pass: 7 proved, 4 bounded (`cb` 13 cycles, `tracker` 11, `mshr_replay` 10, `op_pool` 8), 368 s on one core | `make formal` |
 | Deliberate test bugs killed | every one, at most two waived | 39 of 40 killed, 1 survived and waived (row 13, reason in `dv/mutants/waivers.txt`) | `make mutants` |
 | Message protocol model | no error, at most five minutes | 6,948,976 states, no error, 150 s | `make model` |
@@ -287,6 +347,7 @@ unit testbenches of the accumulator and the lane ALU in `dv/unit/`.
 | Backlog of P = 1 parts of eight workers on consecutive slots, built behind a stalled output, after the release | `in_tready` low at most 10 cycles, then one beat a cycle, and RESULT latency back within 10 cycles once the backlog is gone | 5 cycles low, then 855 beats in 855 cycles; latency within 10 cycles from 51 cycles after the release (`reduce_backlog_drain`) | `make test` |
 | Accumulator rate, every judged stream, P = 1 backlogs on consecutive slots included | one slot a cycle | 1.000 in all 27 judged streams (`reduce_accum_rate`) | `make test` |
 | Accumulator rate, P = 1 parts on slots 33, 37, 41 and 45 in turn (one bank) | none set | 0.603 slots a cycle (`reduce_accum_rate`, printed and not judged) | `make test` |
+| Contribution with no output packet, from the later of its last beat and the departure of the packet ahead to leaving the engine with its counter moved | at most 84 cycles | 31 cycles, the longest over every test of the engine (`a_no_packet_leave` of the engine checker) | `make test` |
 | Tests passing, simulator and Verilator | every one | 68 of 68 runs of 34 tests | `make test` |
 | Flops outside macros | under 5,000 | 4,008 | `make synth` |
 | Worst setup slack at 400 MHz, slow corner, synthesis layout estimate | not negative | +14.3 ps | `make synth` |
@@ -380,11 +441,12 @@ model, because it keeps no coherence or link protocol.
 | Grant rate, sixteen ready flows, fixed mode, rates at the top, MSS 64, doorbells and feedback each every eight cycles | at least one grant every two cycles | 0.922 grants a cycle (`cc_perf_many`) | `make test` |
 | Grant rate, one flow alone | at least one grant every eight cycles | one every 7.07 cycles at K = 4 and 7.02 at K = 1 (`cc_perf_one`) | `make test` |
 | Pacing, 64 flows of four paths at mixed rates in fixed mode, 100,000 cycles | each path at least 99% of rate x interval, and below rate x interval + burst + MSS over any interval | lowest path 100.03%, least room under the bound 95 bytes (`cc_perf_pacing`) | `make test` |
-| Grant latency, engine idle, doorbell taken to `gr_tvalid` | at most 24 cycles | 14 cycles, the worst of 40 doorbells (`cc_latency`) | `make test` |
-| Flops outside macros | under 6,000 | 5,583 | `make synth-cc` |
-| Worst setup slack at 400 MHz, slow corner, synthesis layout estimate | not negative | +7.7 ps | `make synth-cc` |
-| Line and branch coverage of `rtl/cc/` | at least 90% | 100% of 332 lines (3 waived), 99.7% of 342 branches (the byte counter's saturation is not reached) | `make coverage` |
-| Cover points of the engine's test plan | every one hit | 39 of 39 hit | `make coverage` |
+| Grant latency, engine idle, doorbell taken to `gr_tvalid`, one doorbell at every offset from its flow's tick | at most 24 cycles | 22 cycles, the worst of 20,520 doorbells, at K = 4 seven cycles before the tick (`cc_latency`) | `make test` |
+| Grant latency, two doorbells of one flow 1 to 4 cycles apart beside its tick | at most 24 cycles | 29 cycles at K = 4, 26 at K = 1 (`cc_latency_pair`, fails) | `make test` |
+| Flops outside macros | under 6,000 | 5,584 | `make synth-cc` |
+| Worst setup slack at 400 MHz, slow corner, synthesis layout estimate | not negative | +12.1 ps | `make synth-cc` |
+| Line and branch coverage of `rtl/cc/` | at least 90% | 100% of 334 lines (3 waived), 99.7% of 342 branches (the byte counter's saturation is not reached) | `make coverage` |
+| Cover points of the engine's test plan | every one hit | 40 of 40 hit | `make coverage` |
 | Formal proofs of the engine at small sizes | every one proved, none bounded or undecided | 5 of 5 proved by k-induction: `cc_tick`, `cc_grant_legal`, `cc_progress`, `cc_ready`, `cc_interlock` | `make formal` |
 | Deliberate test bugs of the engine | every one killed, at most two waived | 28 of 30 killed, 2 survived and waived (rows 73 and 80, reasons in `dv/mutants/waivers.txt`) | `make mutants` |
 
@@ -401,23 +463,24 @@ engine's own clock. The reset is not timed to the flops, and the SDC file
 gives the reason, while its paths to `db_tready` and `fb_tready` are timed.
 You can run the steps alone with `make pnr-cc-synth`, `make pnr-cc-flow`,
 `make pnr-cc-check` and `make pnr-cc-eq`. `make gls-cc` runs every test of
-`dv/cc/tests.txt` on the synthesized netlist.
+`dv/cc/tests.txt` but `cc_latency_pair`, a listed failure, on the
+synthesized netlist.
 
 | Measure | Limit or target | Result | Make target |
 |---|---|---|---|
-| Core area | none set | 16,131 µm² (127.1 x 126.9 µm) | `make pnr-cc` |
-| Utilization of the core by cells and macros | none set | 52.2% (5,377 µm² of cells, 3,043 µm² of macros) | `make pnr-cc` |
-| Standard cells, without fill, tap and end cells | none set | 38,563, of which 1,019 are hold buffers | `make pnr-cc` |
+| Core area | none set | 16,138 µm² (127.2 x 126.9 µm) | `make pnr-cc` |
+| Utilization of the core by cells and macros | none set | 52.3% (5,400 µm² of cells, 3,043 µm² of macros) | `make pnr-cc` |
+| Standard cells, without fill, tap and end cells | none set | 38,881, of which 1,003 are hold buffers | `make pnr-cc` |
 | Macros | none set | 13 `fakeregfile_64x64` | `make pnr-cc` |
-| Setup slack, slow corner (WC), worst and total | not negative | +186.7 ps, 0 ps | `make pnr-cc` |
-| Hold slack, slow corner (WC), worst and total | not negative | +66.3 ps, 0 ps | `make pnr-cc` |
-| Setup slack, fast corner (BC), worst and total | not negative | +359.4 ps, 0 ps | `make pnr-cc` |
-| Hold slack, fast corner (BC), worst and total | not negative | +19.3 ps, 0 ps | `make pnr-cc` |
+| Setup slack, slow corner (WC), worst and total | not negative | +78.7 ps, 0 ps | `make pnr-cc` |
+| Hold slack, slow corner (WC), worst and total | not negative | +66.9 ps, 0 ps | `make pnr-cc` |
+| Setup slack, fast corner (BC), worst and total | not negative | +339.1 ps, 0 ps | `make pnr-cc` |
+| Hold slack, fast corner (BC), worst and total | not negative | +21.5 ps, 0 ps | `make pnr-cc` |
 | Router DRC violations | none | 0 | `make pnr-cc` |
-| Unrouted nets | none | 0 of 42,023 signal nets | `make pnr-cc` |
+| Unrouted nets | none | 0 of 42,349 signal nets | `make pnr-cc` |
 | Equivalence of the routed netlist with the RTL | proved | proved | `make pnr-cc` |
-| Run time of the flow, 4 cores of a shared 8-core machine | none set | 146 s | `make pnr-cc` |
-| Netlist tests passing, and unknown control outputs in and after reset | every one, none | 28 of 28, none (35,057 cells) | `make gls-cc` |
+| Run time of the flow, 3 cores of a shared 8-core machine | none set | 151 s | `make pnr-cc` |
+| Netlist tests passing, and unknown control outputs in and after reset | every one, none | 29 of 29, none (35,167 cells) | `make gls-cc` |
 
 ## Known issues
 
@@ -438,7 +501,6 @@ You can run the steps alone with `make pnr-cc-synth`, `make pnr-cc-flow`,
 - The protocol models leave out partial writes, STASH, ZERO, lane arithmetic, the engines, maintenance by way and more than one set, and the message model has no full-line write (*Fribourg-LLC protocol models*).
 - The slice checkers read internal signals of the units by name in their binds, so renaming such a signal breaks the build. The maintenance checker does not watch bit 8 of `MAINT_END_HI`, and the order-tracker checker watches one visit a slot at a time.
 - The slice testbench alone did not see a planted fill read of a line allocated by a STASH; only the slice checker's `a_no_fill_read` did.
-- `.ci/run` took 33 minutes on 8 cores for release 1.2 (34 for release 1.1 with two blocks), above the half hour aimed at. The formal proofs now run beside the deliberate test bugs, coverage and tests, but coverage and the tests each build the testbenches in Verilator and run every test, and together take about 20 minutes of it.
 - Reduction engine: P = 1 parts on slots equal modulo 4, each on its own row, need one read and one write of one single-port bank each, so a backlog of them drains at 0.603 slots a cycle (`reduce_accum_rate`, slots 33, 37, 41 and 45 in turn), against one slot a cycle on neighbouring slots. The same parts on two slots of one bank in random order run at 0.900. Only a bank arrangement that lets a read and a write meet would lift this (*Fribourg-LLC design review*, row M2).
 - Reduction engine: the routed netlist has not been simulated, and the gate-level tests run the synthesized netlist without delays. The synthesis layout estimate leaves +14.3 ps at 400 MHz, and -48.7 ps before wide nets are buffered, on a path in the accumulator from the operand select to the W register. The layout itself meets the clock with +315.6 ps.
 - Reduction engine: the layout times the ports against the engine's own clock, with 50 ps of early input delay, and the router adds about 3,400 hold buffers (about 11% of the cells) to meet it. The real margins depend on the logic beside the engine. The reset port is not timed, so recovery and removal at the engine's flops are not checked. Sign-off relies on the router's DRC count, and no separate layout DRC was run.
