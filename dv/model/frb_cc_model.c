@@ -1914,11 +1914,9 @@ int frb_cc_model_errors(void) { return error_count; }
 
 int frb_cc_model_checks(void) { return check_count; }
 
-uint32_t frb_cc_model_expected_rate(uint32_t flow, uint32_t path, int target) {
+/* Run a quiet copy of the model up to a cycle, so a query leaves the model as it was */
+static model_t *enter_copy(model_t **saved) {
   model_t *copy;
-  model_t *saved = M;
-  const path_t *p;
-  uint32_t rate;
 
   ensure_init();
   copy = (model_t *)malloc(sizeof(model_t));
@@ -1927,32 +1925,37 @@ uint32_t frb_cc_model_expected_rate(uint32_t flow, uint32_t path, int target) {
     exit(1);
   }
   copy_model(copy, M);
+  *saved = M;
   M = copy;
   M->quiet = 1;
-  advance(M->now);
-  p = &M->flow[flow & 63u].path[path & 3u];
-  rate = target ? p->rt : p->rc;
+  return copy;
+}
+
+static void leave_copy(model_t *copy, model_t *saved) {
   free_model(copy);
   free(copy);
   M = saved;
+}
+
+uint32_t frb_cc_model_expected_rate(uint32_t flow, uint32_t path, int target) {
+  model_t *saved;
+  model_t *copy = enter_copy(&saved);
+  const path_t *p;
+  uint32_t rate;
+
+  advance(M->now);
+  p = &M->flow[flow & 63u].path[path & 3u];
+  rate = target ? p->rt : p->rc;
+  leave_copy(copy, saved);
   return rate;
 }
 
 uint32_t frb_cc_model_unsent(uint32_t flow, uint32_t cycle, int most) {
-  model_t *copy;
-  model_t *saved = M;
+  model_t *saved;
+  model_t *copy = enter_copy(&saved);
   const flow_t *f;
   uint64_t value;
 
-  ensure_init();
-  copy = (model_t *)malloc(sizeof(model_t));
-  if (!copy) {
-    printf("FATAL: model: out of memory\n");
-    exit(1);
-  }
-  copy_model(copy, M);
-  M = copy;
-  M->quiet = 1;
   advance(unwrap(cycle, M->now));
 
   /* Count the doorbells that a history has yet to apply as unsent in its most */
@@ -1963,9 +1966,7 @@ uint32_t frb_cc_model_unsent(uint32_t flow, uint32_t cycle, int most) {
     for (int k = f->hyp[h].applied; k < f->pending_count; k++) high += f->pending[k].bytes;
     value = most ? (high > value ? high : value) : (f->hyp[h].low < value ? f->hyp[h].low : value);
   }
-  free_model(copy);
-  free(copy);
-  M = saved;
+  leave_copy(copy, saved);
   return (uint32_t)(value < UNSENT_MAX ? value : UNSENT_MAX);
 }
 
