@@ -123,7 +123,10 @@ Both repairs were reviewed as changes to the architecture, and the findings
 are in *Fribourg-LLC design review*, sections Sketch flush change and Grant
 latency beside the tick. Each check below was run on the RTL of this release,
 and the continuous-integration run was made on a fresh clone with an empty
-HOME. The commits after it change only documents.
+HOME. The commits after it change documents, and move the two queries of the
+engine's reference model onto one helper, after which every test of
+`dv/cc/tests.txt` and the model's own tests were run again in both
+simulators with the same results.
 
 | Check | Make target | Result |
 |---|---|---|
