@@ -844,8 +844,8 @@ SKETCH_CTRL
    * - 0
      - ``ENABLE``
      - Digests are processed. While it is clear, every digest is accepted and
-       dropped. A digest accepted before a clear is still applied, and may
-       still start a bank swap (section Digests).
+       dropped. A digest accepted before a clear is still processed, except
+       one that waits for slot ``NEXT``, which is dropped (section Digests).
 
 Writes are always accepted.
 
