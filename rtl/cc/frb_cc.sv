@@ -35,6 +35,10 @@ module frb_cc
   logic                           pipe_doorbell_ready;
   doorbell_t                      doorbell_pipe_entry;
   logic                           doorbell_pipe_alone;
+  logic    [      DB_RUN_W-1:0]   doorbell_pipe_run;
+  logic    [DB_RUN_BYTES_W-1:0]   doorbell_pipe_run_bytes;
+  logic                           doorbell_pipe_run_whole;
+  logic    [      DB_RUN_W-1:0]   pipe_doorbell_absorb;
   logic    [         FLOWS-1:0]   doorbell_sched_pending;
   logic                           doorbell_regs_taken;
   logic                           doorbell_regs_drop;
@@ -96,6 +100,10 @@ module frb_cc
       .pipe_doorbell_ready   (pipe_doorbell_ready),
       .doorbell_pipe_entry   (doorbell_pipe_entry),
       .doorbell_pipe_alone   (doorbell_pipe_alone),
+      .doorbell_pipe_run     (doorbell_pipe_run),
+      .doorbell_pipe_run_bytes(doorbell_pipe_run_bytes),
+      .doorbell_pipe_run_whole(doorbell_pipe_run_whole),
+      .pipe_doorbell_absorb  (pipe_doorbell_absorb),
       .doorbell_sched_pending(doorbell_sched_pending),
       .doorbell_regs_taken   (doorbell_regs_taken),
       .doorbell_regs_drop    (doorbell_regs_drop)
@@ -179,6 +187,10 @@ module frb_cc
       .pipe_doorbell_ready      (pipe_doorbell_ready),
       .doorbell_pipe_entry      (doorbell_pipe_entry),
       .doorbell_pipe_alone      (doorbell_pipe_alone),
+      .doorbell_pipe_run        (doorbell_pipe_run),
+      .doorbell_pipe_run_bytes  (doorbell_pipe_run_bytes),
+      .doorbell_pipe_run_whole  (doorbell_pipe_run_whole),
+      .pipe_doorbell_absorb     (pipe_doorbell_absorb),
       .sched_pipe_attempt_valid (sched_pipe_attempt_valid),
       .pipe_sched_attempt_ready (pipe_sched_attempt_ready),
       .sched_pipe_attempt_flow  (sched_pipe_attempt_flow),

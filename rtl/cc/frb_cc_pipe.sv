@@ -28,6 +28,10 @@ module frb_cc_pipe
     output logic                             pipe_doorbell_ready,
     input  doorbell_t                        doorbell_pipe_entry,
     input  logic                             doorbell_pipe_alone,
+    input  logic          [  DB_RUN_W-1:0]   doorbell_pipe_run,
+    input  logic          [DB_RUN_BYTES_W-1:0] doorbell_pipe_run_bytes,
+    input  logic                             doorbell_pipe_run_whole,
+    output logic          [  DB_RUN_W-1:0]   pipe_doorbell_absorb,
     input  logic                             sched_pipe_attempt_valid,
     output logic                             pipe_sched_attempt_ready,
     input  logic          [    FLOW_W-1:0]   sched_pipe_attempt_flow,
@@ -104,6 +108,7 @@ module frb_cc_pipe
   logic     [STAGES:1]               valid_q;
   ctl_t                              ctl_q        [STAGES:1];
   logic                              squash_s1;
+  ctl_t                              ctl_s1;
   logic     [STAGES:1]               access_stage;
   logic     [2:1]                    setup_stage;
   logic     [STAGES:1]               decides_stage;
@@ -122,6 +127,11 @@ module frb_cc_pipe
   logic                              overflow_s1;
   logic                              applied_s1;
   logic     [UNSENT_W-1:0]           bytes_s1_q;
+  logic     [DB_RUN_W-1:0]           run_s1_q;
+  logic     [DB_RUN_BYTES_W-1:0]     run_bytes_s1_q;
+  logic                              run_whole_s1_q;
+  logic     [DB_RUN_BYTES_W-1:0]     run_sum_s1;
+  logic                              absorb_s1;
   logic                              overflow_s2_q;
   logic     [UNSENT_W-1:0]           unsent_s2_q;
   logic     [SEQ_W-1:0]              sequence_s2_q;
@@ -299,10 +309,21 @@ module frb_cc_pipe
     end
   end
 
-  // Carry the doorbell's bytes to the sequence row
+  // Carry the doorbell's bytes, and the run of its flow queued behind it,
+  // to the sequence row
   always_ff @(posedge clk) begin
     if (doorbell_pipe_valid && pipe_doorbell_ready) begin
-      bytes_s1_q <= doorbell_pipe_entry.bytes;
+      bytes_s1_q     <= doorbell_pipe_entry.bytes;
+      run_bytes_s1_q <= doorbell_pipe_run_bytes;
+      run_whole_s1_q <= doorbell_pipe_run_whole;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      run_s1_q <= '0;
+    end else begin
+      run_s1_q <= (doorbell_pipe_valid && pipe_doorbell_ready) ? doorbell_pipe_run : '0;
     end
   end
 
@@ -319,11 +340,20 @@ module frb_cc_pipe
     end
   end
 
+  // A pass that applies its doorbell's whole queue is settled from S2 on
+  always_comb begin
+    ctl_s1 = ctl_q[1];
+    ctl_s1.settled = ctl_q[1].settled || (absorb_s1 && run_whole_s1_q);
+  end
+
   always_ff @(posedge clk) begin
     if (take_s0) begin
       ctl_q[1] <= ctl_s0;
     end
-    for (int s = 2; s <= STAGES; s++) begin
+    if (valid_q[1]) begin
+      ctl_q[2] <= ctl_s1;
+    end
+    for (int s = 3; s <= STAGES; s++) begin
       if (valid_q[s-1]) begin
         ctl_q[s] <= ctl_q[s-1];
       end
@@ -387,10 +417,16 @@ module frb_cc_pipe
     end
   end
 
-  // Apply a doorbell unless it overflows the unsent bytes
+  // Apply a doorbell unless it overflows the unsent bytes. Apply the run of
+  // its flow behind it too when none of them can overflow, which is the same
+  // as applying them one by one; otherwise the run waits for its own passes.
   assign unsent_sum_s1 = {1'b0, seq_rd.unsent} + {1'b0, bytes_s1_q};
   assign overflow_s1 = unsent_sum_s1[UNSENT_W];
   assign applied_s1 = ctl_q[1].doorbell && !overflow_s1;
+  assign run_sum_s1 = DB_RUN_BYTES_W'(seq_rd.unsent) + run_bytes_s1_q;
+  assign absorb_s1 = valid_q[1] && ctl_q[1].doorbell && (run_s1_q != '0) &&
+      (run_sum_s1[DB_RUN_BYTES_W-1:UNSENT_W] == '0);
+  assign pipe_doorbell_absorb = absorb_s1 ? run_s1_q : '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -404,7 +440,8 @@ module frb_cc_pipe
 
   always_ff @(posedge clk) begin
     if (valid_q[1]) begin
-      unsent_s2_q    <= applied_s1 ? unsent_sum_s1[UNSENT_W-1:0] : seq_rd.unsent;
+      unsent_s2_q    <= absorb_s1 ? run_sum_s1[UNSENT_W-1:0] :
+                        applied_s1 ? unsent_sum_s1[UNSENT_W-1:0] : seq_rd.unsent;
       sequence_s2_q  <= seq_rd.byte_sequence;
       applied_s2_q   <= applied_s1;
       mss_s2_q       <= head_rd.settings.mss;

@@ -61,7 +61,13 @@ module frb_cc_pipe_chk
     input logic         [PATHS-1:0]            capped_s3,
     input logic         [PATHS-1:0][TOKEN_W-1:0] refilled_s3,
     input logic         [PATHS-1:0][TOKEN_W-1:0] tokens_new_s3,
-    input logic         [PATH_W-1:0]           best_s3
+    input logic         [PATH_W-1:0]           best_s3,
+    input logic                                doorbell_s1,
+    input logic                                absorb_s1,
+    input logic                                run_whole_s1,
+    input logic                                settled_s1,
+    input logic                                overflow_s1,
+    input logic         [DB_RUN_W-1:0]         pipe_doorbell_absorb
 );
 
   localparam int OUTSTANDING_W = $clog2(STAGES + 2);
@@ -154,10 +160,11 @@ module frb_cc_pipe_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       tick_pipe_valid && sched_enabled[tick_pipe_flow] |-> pipe_regs_tick_active);
 
-  // Handshakes into the pipeline hold until taken
+  // Handshakes into the pipeline hold until taken. A doorbell of a run that
+  // the pass in S1 applies leaves without a handshake.
   a_doorbell_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      doorbell_pipe_valid && !pipe_doorbell_ready |=>
+      doorbell_pipe_valid && !pipe_doorbell_ready && !absorb_s1 |=>
       doorbell_pipe_valid && $stable(doorbell_pipe_entry));
 
   a_access_hold :
@@ -269,6 +276,18 @@ module frb_cc_pipe_chk
   c_refresh_doorbell_grant :
   cover property (@(posedge clk) disable iff (!rst_n) grant_s3 && refresh_doorbell_s3);
 
+  // Runs of the popped doorbell's flow
+  a_absorb_doorbell_pass :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    absorb_s1 |-> doorbell_s1 && !overflow_s1);
+
+  a_absorb_port :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (pipe_doorbell_absorb != '0) == absorb_s1);
+
+  c_run_settles :
+  cover property (@(posedge clk) disable iff (!rst_n) absorb_s1 && run_whole_s1 && !settled_s1);
+
   c_overflow_drop :
   cover property (@(posedge clk) disable iff (!rst_n) pipe_regs_overflow_drop);
 
@@ -341,5 +360,11 @@ bind frb_cc_pipe frb_cc_pipe_chk u_pipe_chk (
     .capped_s3               (capped_s3),
     .refilled_s3             (refilled_s3),
     .tokens_new_s3           (tokens_new_s3),
-    .best_s3                 (best_s3)
+    .best_s3                 (best_s3),
+    .doorbell_s1             (valid_q[1] && ctl_q[1].doorbell),
+    .absorb_s1               (absorb_s1),
+    .run_whole_s1            (run_whole_s1_q),
+    .settled_s1              (ctl_q[1].settled),
+    .overflow_s1             (overflow_s1),
+    .pipe_doorbell_absorb    (pipe_doorbell_absorb)
 );
