@@ -109,9 +109,18 @@ A doorbell is dropped in the cycle it is taken when its byte count is zero or
 its flow is disabled. The others go into a queue of ``DB_QUEUE_DEPTH`` (four)
 entries, and ``db_tready`` is high while the queue has room. The queue's flows
 are decoded into ``doorbell_sched_pending``, one bit a flow, high from the
-cycle after a doorbell is taken until the cycle it enters the pipeline.
+cycle after a doorbell is taken through the cycle it leaves the queue.
 ``doorbell_pipe_alone`` tells the pipeline that no doorbell waits behind the
 queue's head.
+
+Each entry also holds a link bit, set when its flow is that of the doorbell
+queued just before it. From the links the intake finds the run behind the
+head: the entries of the head's flow that follow it with no other flow between
+them (``doorbell_pipe_run``, up to three). It also reports the sum of the run's
+bytes and the head's, and whether the run is every entry behind the head. The
+pipeline can remove the run in the cycle after it takes the head
+(``pipe_doorbell_absorb``). These entries leave without a handshake, and no
+pop can meet them because their flow is then in the pipeline.
 
 Scheduler
 =========
@@ -200,7 +209,8 @@ Stages
    * - S1
      - Stamp the pass with the time, start the four refill products on the
        low bits of the elapsed time, apply the bytes of a doorbell pass, or of
-       a refresh pass that took a doorbell, unless they overflow
+       a refresh pass that took a doorbell, unless they overflow, and those of
+       the run behind it when none of the run can overflow
    * - S2
      - Finish the refill sums of tokens and products, read the path row,
        work out the grant length min(MSS, unsent)
@@ -224,7 +234,7 @@ read, which gives the one-flow grant rate. A doorbell's own pass decides a
 grant when it reserved a credit, so an idle engine grants a new doorbell's
 first packet without waiting for the scheduler. A doorbell that meets its
 flow's tick is granted from the tick's refresh pass in the same way when no
-other doorbell waits behind it in the queue.
+doorbell of another flow waits behind it and its run in the queue.
 
 Refill and decision
 -------------------
@@ -242,10 +252,17 @@ Doorbell window
 
 A grant attempt of a flow is not issued while a doorbell of the flow is
 pending, so every grant decided after a doorbell entered the queue sees it.
-Doorbell passes and a tick's refresh pass bypass that check. They decide a
-grant only when no doorbell is queued behind the head, when the head has not
-waited for the last four cycles, or when the grant takes a whole MSS, which
-is the same whether or not a later doorbell has been applied. Together these
+Doorbell passes and a tick's refresh pass bypass that check. A pass that
+takes the head also applies the run of its flow behind it, when the unsent
+bytes plus the run's and the head's bytes stay below 2^32. None of them can
+then overflow, so this equals applying them one by one in order. Otherwise
+the run stays queued and each of its doorbells gets a pass of its own, with
+its own overflow check. The pass decides a grant only when no doorbell is
+queued behind the head, when it applied a run that was every doorbell behind
+the head, when the head has not waited for the last four cycles, or when the
+grant takes a whole MSS, which is the same whether or not a later doorbell has
+been applied. A doorbell taken in the head's cycle or later is at most one
+cycle older than the pass's time. Together these
 keep every grant with a time of t + 8 or later after the doorbells taken at
 t. A whole-MSS grant can still come before an older doorbell of its flow
 that waits behind the head, so within one MSS of 2^32 unsent bytes that
@@ -365,6 +382,7 @@ Budgets
      - The intake's queue, the doorbell's own pass to S4, and the FIFO.
        Beside the flow's tick, the lock, the tick's K path slots and the
        refresh pass to S4 and the FIFO, at most K + 18 cycles for a doorbell
-       alone in the queue
+       alone in the queue or followed only by doorbells of its flow whose
+       run the refresh pass applies
    * - Flops
      - Under 6,000 outside the RAM macros, measured by ``make synth-cc``

@@ -130,7 +130,8 @@ module frb_cc_pipe
   logic     [DB_RUN_W-1:0]           run_s1_q;
   logic     [DB_RUN_BYTES_W-1:0]     run_bytes_s1_q;
   logic                              run_whole_s1_q;
-  logic     [DB_RUN_BYTES_W-1:0]     run_sum_s1;
+  logic     [UNSENT_W:0]             run_sum_s1;
+  logic                              run_fits_s1;
   logic                              absorb_s1;
   logic                              overflow_s2_q;
   logic     [UNSENT_W-1:0]           unsent_s2_q;
@@ -423,9 +424,9 @@ module frb_cc_pipe
   assign unsent_sum_s1 = {1'b0, seq_rd.unsent} + {1'b0, bytes_s1_q};
   assign overflow_s1 = unsent_sum_s1[UNSENT_W];
   assign applied_s1 = ctl_q[1].doorbell && !overflow_s1;
-  assign run_sum_s1 = DB_RUN_BYTES_W'(seq_rd.unsent) + run_bytes_s1_q;
-  assign absorb_s1 = valid_q[1] && ctl_q[1].doorbell && (run_s1_q != '0) &&
-      (run_sum_s1[DB_RUN_BYTES_W-1:UNSENT_W] == '0);
+  assign run_sum_s1 = {1'b0, seq_rd.unsent} + {1'b0, run_bytes_s1_q[UNSENT_W-1:0]};
+  assign run_fits_s1 = (run_bytes_s1_q[DB_RUN_BYTES_W-1:UNSENT_W] == '0) && !run_sum_s1[UNSENT_W];
+  assign absorb_s1 = valid_q[1] && ctl_q[1].doorbell && (run_s1_q != '0) && run_fits_s1;
   assign pipe_doorbell_absorb = absorb_s1 ? run_s1_q : '0;
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -67,6 +67,9 @@ module frb_cc_pipe_chk
     input logic                                run_whole_s1,
     input logic                                settled_s1,
     input logic                                overflow_s1,
+    input logic         [UNSENT_W-1:0]         unsent_s1,
+    input logic         [DB_RUN_W-1:0]         run_s1,
+    input logic         [DB_RUN_BYTES_W-1:0]   run_bytes_s1,
     input logic         [DB_RUN_W-1:0]         pipe_doorbell_absorb
 );
 
@@ -281,6 +284,11 @@ module frb_cc_pipe_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     absorb_s1 |-> doorbell_s1 && !overflow_s1);
 
+  a_absorb_when_fits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    doorbell_s1 && (run_s1 != '0) |->
+      absorb_s1 == ((64'(unsent_s1) + 64'(run_bytes_s1)) < 64'(1) << UNSENT_W));
+
   a_absorb_port :
   assert property (@(posedge clk) disable iff (!rst_n)
     (pipe_doorbell_absorb != '0) == absorb_s1);
@@ -366,5 +374,8 @@ bind frb_cc_pipe frb_cc_pipe_chk u_pipe_chk (
     .run_whole_s1            (run_whole_s1_q),
     .settled_s1              (ctl_q[1].settled),
     .overflow_s1             (overflow_s1),
+    .unsent_s1               (seq_rd.unsent),
+    .run_s1                  (run_s1_q),
+    .run_bytes_s1            (run_bytes_s1_q),
     .pipe_doorbell_absorb    (pipe_doorbell_absorb)
 );
