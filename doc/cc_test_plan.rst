@@ -362,6 +362,19 @@ Tests
        prints it by K, gap and d. The grants must carry exactly the 200
        bytes, both in the scoreboard and in the model's unsent bytes. The
        test fails if fewer pairs than planned were judged
+   * - ``cc_latency_runs``
+     - One flow alone at ``PERIOD`` 10, MSS 256 to 2,000 and its tokens at
+       ``BURST``, takes n = 2 to 8 doorbells of 1 to 64 bytes and a run of
+       64, offered s = 1 to 8 cycles apart, the first d cycles before its
+       tick for every d from 12 down to -8, one run a period after
+       ``FLOW_STATUS`` shows it idle, at K = 1 to 4 in fixed-rate mode and
+       K = 1 and 4 in DCQCN mode (8,064 runs). Then, at K = 1 and 4, single
+       doorbells and runs of six two cycles apart start 6 down to -5 cycles
+       before the tick slot of a disabled flow, each in every period of 129,
+       so that it meets that flow's age refresh. Each latency is judged
+       against 24 cycles, and the test prints the worst by n and K with its
+       s and d. It fails if a planned run was not judged, and runs with
+       ``+max_cycles=14000000``
    * - ``cc_random_1`` to ``_4``
      - Three rounds each. A round draws the global parameters and 4 to 16
        flows with any K, MSS, mode and maximum, and runs doorbells of random
@@ -428,7 +441,7 @@ Performance
    * - Doorbell taken to its first grant on ``gr_tvalid``, engine idle,
        tokens available, at every offset from the flow's own tick
      - at most 24 cycles
-     - ``cc_latency``, ``cc_latency_pair``
+     - ``cc_latency``, ``cc_latency_pair``, ``cc_latency_runs``
 
 ``cc_perf_many`` counts the grants whose ``TIME`` lies in a window of 8,000
 cycles and requires every flow to hold unsent bytes at its end.

@@ -33,6 +33,53 @@ class frb_cc_tb_tests extends frb_cc_tb_corner;
   localparam int PAIR_FLOWS = 2;
   int pair_single;
 
+  // Runs of doorbells of one flow: counts of 2 to 8 and one long run, gaps
+  // s of 1 to 8 cycles, offsets d of the first doorbell from the tick, six
+  // blocks of K and mode, tries at one combination, and the cycles a run
+  // may take beyond its last doorbell
+  localparam int RUNS_LONG = 64;
+  localparam int RUNS_COUNTS = 8;
+  localparam int RUNS_GAPS = 8;
+  localparam int RUNS_HIGH = 12;
+  localparam int RUNS_LOW = -8;
+  localparam int RUNS_OFFSETS = RUNS_HIGH - RUNS_LOW + 1;
+  localparam int RUNS_BLOCKS = 6;
+  localparam int RUNS_TRIES = 3;
+  localparam int RUNS_WAIT = 2000;
+  localparam int RUNS_LIMIT = 24;
+  int runs_latency[RUNS_BLOCKS][RUNS_COUNTS][RUNS_GAPS][RUNS_OFFSETS];
+  bit runs_seen[RUNS_BLOCKS][RUNS_COUNTS][RUNS_GAPS][RUNS_OFFSETS];
+  int runs_judged[RUNS_BLOCKS];
+  int runs_mss[RUNS_BLOCKS];
+  int runs_busy_reads;
+  int runs_moved;
+  int runs_stretched;
+
+  // Age refresh of the disabled flows: single doorbells with the first x
+  // cycles before a disabled flow's tick slot for x from 4 down to -5, runs
+  // of six doorbells two cycles apart for x from 6 down to -4, the slots a
+  // period that each kind takes, and the time within which every disabled
+  // flow was seen to get an age refresh (2^17 cycles, at PERIOD 10 in the
+  // periods whose number is a multiple of 128)
+  localparam int AGE_BLOCKS = 2;
+  localparam int AGE_SINGLE_HIGH = 4;
+  localparam int AGE_SINGLES = 10;
+  localparam int AGE_RUN_HIGH = 6;
+  localparam int AGE_COMBOS = AGE_SINGLES + 11;
+  localparam int AGE_RUN = 6;
+  localparam int AGE_GAP = 2;
+  localparam int AGE_SINGLE_SLOTS = 7;
+  localparam int AGE_RUN_SLOTS = 3;
+  localparam int AGE_SPAN_BITS = 17;
+  int age_window[AGE_BLOCKS];
+  int age_judged[AGE_BLOCKS][AGE_COMBOS];
+  int age_low[AGE_BLOCKS][AGE_COMBOS];
+  int age_high[AGE_BLOCKS][AGE_COMBOS];
+  longint age_high_period[AGE_BLOCKS][AGE_COMBOS];
+  int age_raised[AGE_BLOCKS][AGE_COMBOS];
+  int age_flow[AGE_BLOCKS][AGE_COMBOS];
+  int age_latencies[AGE_BLOCKS][AGE_COMBOS][$];
+
   function new(virtual frb_cc_tb_if vif);
     super.new(vif);
   endfunction
@@ -821,6 +868,450 @@ class frb_cc_tb_tests extends frb_cc_tb_corner;
   endtask
 
   // ------------------------------------------------------------------
+  // Runs of doorbells of one flow beside its tick and beside the age
+  // refresh of the disabled flows
+  // ------------------------------------------------------------------
+
+  // Count of doorbells of a run: 2 to 8, then the long run
+  function int runs_count(int index);
+    return index < RUNS_COUNTS - 1 ? index + 2 : RUNS_LONG;
+  endfunction
+
+  function string runs_count_name(int index);
+    return index < RUNS_COUNTS - 1 ? $sformatf("n = %0d", index + 2) : $sformatf("run %0d", RUNS_LONG);
+  endfunction
+
+  // A string variable, because a choice between two literals is padded
+  // to the longer one when printed
+  function string runs_mode(bit fixed);
+    string mode = "DCQCN";
+    if (fixed) mode = "fixed rate";
+    return mode;
+  endfunction
+
+  // Text padded with blanks to a width, for the summary table
+  function string runs_pad(string text, int width);
+    string padded = text;
+    while (padded.len() < width) padded = {padded, " "};
+    return padded;
+  endfunction
+
+  // Combination of the age refresh section: single doorbells for the first
+  // AGE_SINGLES, runs of AGE_RUN after them, with the offset x of the first
+  // doorbell from the disabled flow's tick slot (x cycles before it)
+  function bit age_is_run(int combo);
+    return combo >= AGE_SINGLES;
+  endfunction
+
+  function int age_offset(int combo);
+    return age_is_run(combo) ? AGE_RUN_HIGH - (combo - AGE_SINGLES) :
+        AGE_SINGLE_HIGH - combo;
+  endfunction
+
+  // Doorbells of 1 to 64 bytes of flow f, the first due in cycle at and
+  // each next one gap cycles later, with the engine idle before them.
+  // Gives the latency from the first doorbell's handshake to the flow's
+  // first grant on gr_tvalid, that handshake, the bytes, and whether the
+  // first doorbell was taken in its planned cycle. The engine holds
+  // db_tready low while its doorbell queue is full, so the later doorbells
+  // of a close run are taken as it allows, and a run is judged by its first
+  // doorbell's handshake and its planned gap.
+  task runs_sample(int f, longint at, int count, int gap, output bit done, output bit exact,
+                   output int latency, output longint first, output longint bytes);
+    frb_cc_tb_flow fl = score.flow[f];
+    longint samples = score.latency_samples;
+    longint granted = fl.granted;
+    int base = fl.door_cycle.size();
+    longint limit = at + longint'(count) * gap + RUNS_WAIT;
+    longint least;
+    longint most;
+    done = 0;
+    exact = 0;
+    latency = -1;
+    first = -1;
+    bytes = 0;
+    for (int i = 0; i < count; i++) begin
+      int size = $urandom_range(64, 1);
+      bytes += size;
+      doorbell(f, size, at + longint'(i) * gap);
+    end
+    while (score.latency_samples == samples && now() < limit) cycles(1);
+    if (score.latency_samples == samples) begin
+      expect_true(0, $sformatf("flow %0d: no grant within %0d cycles of a run of %0d doorbells due in cycle %0d",
+                               f, limit - at, count, at));
+      return;
+    end
+    latency = int'(score.latency_last);
+    first = score.latency_from[f];
+
+    // Wait for every byte to be granted and the grants to leave
+    while ((!db.idle() || fl.unsent() > 0 || vif.gr_tvalid === 1'b1) && now() < limit) cycles(1);
+    expect_true(fl.unsent() == 0 && fl.granted - granted == bytes, $sformatf(
+                "flow %0d: run of %0d doorbells due in cycle %0d granted %0d bytes, %0d left, expected %0d",
+                f, count, at, fl.granted - granted, fl.unsent(), bytes));
+    // The driver presents each doorbell in its planned cycle or, when the
+    // engine held db_tready low for an earlier one, as soon as that one is
+    // taken. The first must be taken in its planned cycle.
+    exact = fl.door_cycle.size() == base + count && first == at;
+    for (int i = 1; i < count && exact; i++)
+      if (fl.door_cycle[base + i] != at + longint'(i) * gap) begin
+        runs_stretched++;
+        break;
+      end
+    cycles(LATENCY_QUIET);
+
+    // The model must leave no byte of the flow unsent in any history
+    least = longint'(frb_cc_model_unsent(f, 32'(now()), 0));
+    most = longint'(frb_cc_model_unsent(f, 32'(now()), 1));
+    expect_true(least == 0 && most == 0, $sformatf(
+                "flow %0d: model holds %0d to %0d bytes unsent after the grants of a run due in cycle %0d",
+                f, least, most, at));
+    done = 1;
+  endtask
+
+  // After a sample: FLOW_STATUS must show that the engine holds no
+  // doorbell, pass or grant of the flow, and the next first doorbell waits
+  // until the flow has been quiet for a while and its tokens are back at
+  // BURST. The tokens of each path are refilled at Rc, which is at least
+  // the share in both modes without feedback.
+  task runs_settle(int f, longint bytes, output longint earliest);
+    frb_cc_tb_flow fl = score.flow[f];
+    logic [31:0] status;
+    longint start = now();
+    flow_status(f, status);
+    while (status[STATUS_BUSY_BIT] && now() - start < 2000) begin
+      runs_busy_reads++;
+      flow_status(f, status);
+    end
+    expect_true(!status[STATUS_BUSY_BIT], $sformatf("flow %0d still BUSY %0d cycles after a sample",
+                                                    f, now() - start));
+    earliest = max2(now() + LATENCY_QUIET,
+                    fl.last_grant_time + (bytes * TOKEN_ONE + fl.rate - 1) / fl.rate + 2);
+  endtask
+
+  // One flow alone, with its tokens at BURST, takes every run of the plan
+  // beside its own tick, one a period, in an order drawn from the seed
+  task runs_block(int b, int f, int paths, bit fixed);
+    int todo[$];
+    int tries[RUNS_COUNTS][RUNS_GAPS][RUNS_OFFSETS];
+    int mss = $urandom_range(2000, 256);
+    int planned = RUNS_COUNTS * RUNS_GAPS * RUNS_OFFSETS;
+    int judged = 0;
+    int taken = 0;
+    int moved = 0;
+    int shown = 0;
+    string mode = runs_mode(fixed);
+    longint fill;
+    longint earliest;
+    bit done = 1;
+    for (int c = 0; c < RUNS_COUNTS; c++)
+      for (int g = 0; g < RUNS_GAPS; g++)
+        for (int o = 0; o < RUNS_OFFSETS; o++) begin
+          tries[c][g][o] = 0;
+          runs_seen[b][c][g][o] = 0;
+          runs_latency[b][c][g][o] = 0;
+        end
+    runs_mss[b] = mss;
+    start_flow(f, paths, fixed, mss, 'hFFFFF);
+
+    // Fill the tokens to BURST
+    fill = (score.get(REG_BURST) * TOKEN_ONE + score.flow[f].rate - 1) / score.flow[f].rate;
+    cycles(int'(fill) + 16);
+    for (int i = 0; i < planned; i++) todo.push_back(i);
+    todo.shuffle();
+    $display("[%0d] latency runs: flow %0d alone, K = %0d, %s, MSS %0d, %0d runs planned, one a period",
+             now(), f, paths, mode, mss, planned);
+    earliest = now();
+    while (todo.size() > 0 && done) begin
+      int code = todo.pop_front();
+      int o = code % RUNS_OFFSETS;
+      int g = (code / RUNS_OFFSETS) % RUNS_GAPS;
+      int c = code / (RUNS_OFFSETS * RUNS_GAPS);
+      int d = RUNS_HIGH - o;
+      longint at = score.next_tick(f, earliest + d) - d;
+      longint first;
+      longint bytes;
+      int latency;
+      bit exact;
+      runs_sample(f, at, runs_count(c), g + 1, done, exact, latency, first, bytes);
+      if (!done) break;
+      taken++;
+      if (exact) begin
+        runs_seen[b][c][g][o] = 1;
+        runs_latency[b][c][g][o] = latency;
+        judged++;
+        if (latency > RUNS_LIMIT && shown < 8) begin
+          shown++;
+          $display("[%0d] latency runs K = %0d, %s: %s, s = %0d, d = %0d: %0d cycles, above %0d",
+                   now(), paths, mode, runs_count_name(c), g + 1, d, latency, RUNS_LIMIT);
+        end
+      end else begin
+        // Judge only the planned cycles; try again in a later period
+        moved++;
+        tries[c][g][o]++;
+        if (tries[c][g][o] < RUNS_TRIES) todo.push_back(code);
+      end
+      runs_settle(f, bytes, earliest);
+      if (taken % 128 == 0)
+        $display("[%0d] latency runs K = %0d, %s: %0d of %0d judged, %0d taken off their planned cycles",
+                 now(), paths, mode, judged, planned, moved);
+    end
+    runs_judged[b] = judged;
+    runs_moved += moved;
+    $display("[%0d] latency runs K = %0d, %s: %0d of %0d judged over %0d runs, %0d taken off their planned cycles",
+             now(), paths, mode, judged, planned, taken, moved);
+    disable_flow(f);
+    wait_not_busy(f);
+  endtask
+
+  // One flow alone takes single doorbells and runs of AGE_RUN doorbells
+  // AGE_GAP cycles apart with the first x cycles before the tick slot of a
+  // disabled flow. Each combination of kind and x keeps its own disabled
+  // flow and is taken at that flow's slot in every period of a window
+  // longer than 2^AGE_SPAN_BITS cycles, so it meets every age refresh that
+  // the flow gets at least once in that time, in whichever period it falls.
+  task age_block(int a, int f, int paths, bit fixed);
+    int period = 1 << score.period_bits();
+    int window = (1 << (AGE_SPAN_BITS - score.period_bits())) + 1;
+    int windows = (AGE_SINGLES + AGE_SINGLE_SLOTS - 1) / AGE_SINGLE_SLOTS +
+        (AGE_COMBOS - AGE_SINGLES + AGE_RUN_SLOTS - 1) / AGE_RUN_SLOTS;
+    string mode = runs_mode(fixed);
+    longint fill;
+    longint earliest;
+    bit done = 1;
+    int combo = 0;
+    for (int i = 0; i < AGE_COMBOS; i++) begin
+      age_judged[a][i] = 0;
+      age_low[a][i] = -1;
+      age_high[a][i] = -1;
+      age_raised[a][i] = 0;
+      age_high_period[a][i] = -1;
+      age_latencies[a][i].delete();
+    end
+    age_window[a] = window;
+    start_flow(f, paths, fixed, 1024, 'hFFFFF);
+    fill = (score.get(REG_BURST) * TOKEN_ONE + score.flow[f].rate - 1) / score.flow[f].rate;
+    cycles(int'(fill) + 16);
+    $display("[%0d] age refresh: flow %0d alone, K = %0d, %s, %0d combinations in %0d windows of %0d periods",
+             now(), f, paths, mode, AGE_COMBOS, windows, window);
+    earliest = now();
+
+    // Singles in slots 2^(P - 3) cycles apart, runs twice as far apart
+    while (combo < AGE_COMBOS && done) begin
+      bit run = age_is_run(combo);
+      int slots = run ? AGE_RUN_SLOTS : AGE_SINGLE_SLOTS;
+      int step = run ? 16 : 8;
+      int first_combo = combo;
+      int last_combo = run ? AGE_COMBOS : AGE_SINGLES;
+      longint tick = score.next_tick(f, earliest + period / 4);
+      string kind = "single doorbells";
+      if (run) kind = "runs";
+      if (first_combo + slots < last_combo) last_combo = first_combo + slots;
+      $display("[%0d] age refresh K = %0d, %s: %s with x from %0d down to %0d, %0d periods from cycle %0d",
+               now(), paths, mode, kind, age_offset(first_combo),
+               age_offset(last_combo - 1), window, tick);
+      for (int p = 0; p < window && done; p++, tick += period) begin
+        for (int i = first_combo; i < last_combo && done; i++) begin
+          int g = (f + step * (i - first_combo + 1)) % FLOWS;
+          longint slot = score.next_tick(g, tick);
+          longint at = slot - age_offset(i);
+          longint first;
+          longint bytes;
+          int latency;
+          bit exact;
+          if (at < earliest) begin
+            $display("[%0d] age refresh K = %0d, %s: x = %0d at the slot of flow %0d due in cycle %0d, before the flow is settled in %0d, not judged in this period",
+                     now(), paths, mode, age_offset(i), g, at, earliest);
+            continue;
+          end
+          runs_sample(f, at, run ? AGE_RUN : 1, AGE_GAP, done, exact, latency, first, bytes);
+          if (!done) break;
+          if (exact) begin
+            age_judged[a][i]++;
+            if (age_low[a][i] < 0 || latency < age_low[a][i]) age_low[a][i] = latency;
+            if (latency > age_high[a][i]) begin
+              age_high[a][i] = latency;
+              age_high_period[a][i] = slot >> score.period_bits();
+            end
+            age_flow[a][i] = g;
+            age_latencies[a][i].push_back(latency);
+          end
+          runs_settle(f, bytes, earliest);
+        end
+        if (p % 32 == 31)
+          $display("[%0d] age refresh K = %0d, %s: %0d of %0d periods of the window", now(),
+                   paths, mode, p + 1, window);
+      end
+      combo = last_combo;
+    end
+
+    // A latency above the combination's least one shows that something
+    // took the slot in that period
+    for (int i = 0; i < AGE_COMBOS; i++) begin
+      string note = "";
+      if (age_high[a][i] > RUNS_LIMIT) note = $sformatf(", above %0d", RUNS_LIMIT);
+      for (int k = 0; k < age_latencies[a][i].size(); k++)
+        if (age_latencies[a][i][k] > age_low[a][i]) age_raised[a][i]++;
+      $display("[%0d] age refresh K = %0d, %s: %s, x = %0d (slot of flow %0d): %0d of %0d periods judged, latency %0d to %0d, above its least in %0d periods, highest in period %0d%s",
+               now(), paths, mode, age_is_run(i) ? $sformatf("run of %0d, s = %0d", AGE_RUN, AGE_GAP) :
+               "single", age_offset(i), age_flow[a][i], age_judged[a][i], window, age_low[a][i],
+               age_high[a][i], age_raised[a][i], age_high_period[a][i], note);
+    end
+    disable_flow(f);
+    wait_not_busy(f);
+  endtask
+
+  // Runs of doorbells of one flow alone with its tokens at BURST: the first
+  // doorbell to the first grant on gr_tvalid, judged against 24 cycles
+  task test_latency_runs();
+    int block_flow[RUNS_BLOCKS] = '{0, 21, 42, 63, 9, 46};
+    int block_paths[RUNS_BLOCKS] = '{1, 2, 3, 4, 1, 4};
+    bit block_fixed[RUNS_BLOCKS] = '{1, 1, 1, 1, 0, 0};
+    int age_flow_of[AGE_BLOCKS] = '{30, 53};
+    int age_paths[AGE_BLOCKS] = '{1, 4};
+    int worst[RUNS_BLOCKS][RUNS_COUNTS];
+    int worst_gap[RUNS_BLOCKS][RUNS_COUNTS];
+    int worst_offset[RUNS_BLOCKS][RUNS_COUNTS];
+    int seen_count[RUNS_BLOCKS][RUNS_COUNTS];
+    int over[RUNS_BLOCKS][RUNS_COUNTS];
+    int block_over[RUNS_BLOCKS];
+    int block_worst[RUNS_BLOCKS];
+    int age_over[AGE_BLOCKS];
+    int age_missing[AGE_BLOCKS];
+    int age_worst[AGE_BLOCKS];
+    int age_seen_raised = 0;
+    int overall = 0;
+    score.lateness_limit = LATENESS_LIMIT;
+    runs_busy_reads = 0;
+    runs_moved = 0;
+    runs_stretched = 0;
+    set_param(REG_PERIOD, 10);
+
+    // Beside the flow's own tick
+    for (int b = 0; b < RUNS_BLOCKS; b++)
+      runs_block(b, block_flow[b], block_paths[b], block_fixed[b]);
+
+    // Beside the age refresh of a disabled flow
+    for (int a = 0; a < AGE_BLOCKS; a++) age_block(a, age_flow_of[a], age_paths[a], 1);
+
+    // Worst of each count and block
+    for (int b = 0; b < RUNS_BLOCKS; b++) begin
+      block_over[b] = 0;
+      block_worst[b] = 0;
+      for (int c = 0; c < RUNS_COUNTS; c++) begin
+        worst[b][c] = -1;
+        worst_gap[b][c] = 0;
+        worst_offset[b][c] = 0;
+        seen_count[b][c] = 0;
+        over[b][c] = 0;
+        for (int g = 0; g < RUNS_GAPS; g++)
+          for (int o = 0; o < RUNS_OFFSETS; o++) begin
+            if (!runs_seen[b][c][g][o]) continue;
+            seen_count[b][c]++;
+            if (runs_latency[b][c][g][o] > RUNS_LIMIT) over[b][c]++;
+            if (runs_latency[b][c][g][o] > worst[b][c]) begin
+              worst[b][c] = runs_latency[b][c][g][o];
+              worst_gap[b][c] = g + 1;
+              worst_offset[b][c] = RUNS_HIGH - o;
+            end
+          end
+        block_over[b] += over[b][c];
+        if (worst[b][c] > block_worst[b]) block_worst[b] = worst[b][c];
+        if (worst[b][c] > overall) overall = worst[b][c];
+      end
+    end
+
+    // Summary table: worst latency by count and K, with its gap s and
+    // offset d, then the samples judged and above the limit
+    $display("[%0d] latency runs summary: worst cycles from the first doorbell to the first grant (limit %0d), its gap s and offset d = tick - first doorbell, then runs above %0d / runs judged",
+             now(), RUNS_LIMIT, RUNS_LIMIT);
+    for (int fixed = 1; fixed >= 0; fixed--) begin
+      string line = runs_pad("count", 8);
+      for (int b = 0; b < RUNS_BLOCKS; b++)
+        if (block_fixed[b] == fixed)
+          line = {line, " | ", runs_pad($sformatf("K = %0d, %s", block_paths[b],
+                                                  runs_mode(fixed)), 22)};
+      $display("[%0d] %s", now(), line);
+      for (int c = 0; c < RUNS_COUNTS; c++) begin
+        line = runs_pad(runs_count_name(c), 8);
+        for (int b = 0; b < RUNS_BLOCKS; b++) begin
+          if (block_fixed[b] != fixed) continue;
+          if (worst[b][c] < 0) line = {line, " | ", runs_pad("none judged", 22)};
+          else
+            line = {line, " | ", runs_pad($sformatf("%3d s %0d d %3d %3d/%3d", worst[b][c],
+                                                    worst_gap[b][c], worst_offset[b][c],
+                                                    over[b][c], seen_count[b][c]), 22)};
+        end
+        $display("[%0d] %s", now(), line);
+      end
+    end
+    for (int b = 0; b < RUNS_BLOCKS; b++)
+      for (int c = 0; c < RUNS_COUNTS; c++) begin
+        string by_gap = "";
+        for (int g = 0; g < RUNS_GAPS; g++) begin
+          int most = -1;
+          for (int o = 0; o < RUNS_OFFSETS; o++)
+            if (runs_seen[b][c][g][o] && runs_latency[b][c][g][o] > most)
+              most = runs_latency[b][c][g][o];
+          by_gap = {by_gap, $sformatf(" %0d", most)};
+        end
+        $display("[%0d] latency runs K = %0d, %s, MSS %0d, %s: worst %0d cycles at s = %0d, d = %0d, %0d of %0d samples judged, %0d above %0d, worst for s = 1 to %0d:%s",
+                 now(), block_paths[b], runs_mode(block_fixed[b]), runs_mss[b],
+                 runs_count_name(c), worst[b][c], worst_gap[b][c], worst_offset[b][c],
+                 seen_count[b][c], RUNS_GAPS * RUNS_OFFSETS, over[b][c], RUNS_LIMIT, RUNS_GAPS,
+                 by_gap);
+      end
+
+    // Age refresh summary
+    for (int a = 0; a < AGE_BLOCKS; a++) begin
+      age_over[a] = 0;
+      age_missing[a] = 0;
+      age_worst[a] = 0;
+      for (int i = 0; i < AGE_COMBOS; i++) begin
+        if (age_judged[a][i] < age_window[a]) age_missing[a]++;
+        for (int k = 0; k < age_latencies[a][i].size(); k++)
+          if (age_latencies[a][i][k] > RUNS_LIMIT) age_over[a]++;
+        if (age_high[a][i] > age_worst[a]) age_worst[a] = age_high[a][i];
+        if (age_raised[a][i] > 0) age_seen_raised++;
+      end
+      if (age_worst[a] > overall) overall = age_worst[a];
+      $display("[%0d] age refresh K = %0d, fixed rate: worst %0d cycles, %0d samples above %0d, %0d of %0d combinations judged in every period of their window",
+               now(), age_paths[a], age_worst[a], age_over[a], RUNS_LIMIT, AGE_COMBOS - age_missing[a],
+               AGE_COMBOS);
+    end
+    $display("[%0d] age refresh, at K = 1 and 4 in fixed-rate mode only: %0d of %0d combinations had a longer latency in some period than in the others",
+             now(), age_seen_raised, AGE_BLOCKS * AGE_COMBOS);
+    $display("[%0d] latency runs: worst %0d cycles (limit %0d), %0d samples with the first doorbell taken off its planned cycle, %0d with a later doorbell held by db_tready, %0d FLOW_STATUS reads showed BUSY after a sample",
+             now(), overall, RUNS_LIMIT, runs_moved, runs_stretched, runs_busy_reads);
+    final_check();
+
+    // Judge after the final check, because a failed check stops the run in
+    // Verilator
+    for (int b = 0; b < RUNS_BLOCKS; b++) begin
+      string worst_list = "";
+      for (int c = 0; c < RUNS_COUNTS; c++)
+        if (over[b][c] > 0)
+          worst_list = {worst_list, $sformatf(" %s: %0d at s = %0d, d = %0d;", runs_count_name(c),
+                                              worst[b][c], worst_gap[b][c], worst_offset[b][c])};
+      expect_true(runs_judged[b] == RUNS_COUNTS * RUNS_GAPS * RUNS_OFFSETS, $sformatf(
+                  "K = %0d, %s: %0d of %0d runs judged", block_paths[b],
+                  runs_mode(block_fixed[b]), runs_judged[b],
+                  RUNS_COUNTS * RUNS_GAPS * RUNS_OFFSETS));
+      expect_true(block_over[b] == 0, $sformatf(
+                  "K = %0d, %s: grant latency above %0d cycles in %0d runs, worst%s", block_paths[b],
+                  runs_mode(block_fixed[b]), RUNS_LIMIT, block_over[b], worst_list));
+    end
+    for (int a = 0; a < AGE_BLOCKS; a++) begin
+      expect_true(age_missing[a] == 0, $sformatf(
+                  "age refresh K = %0d: %0d of %0d combinations not judged in every period of their window",
+                  age_paths[a], age_missing[a], AGE_COMBOS));
+      expect_true(age_over[a] == 0, $sformatf(
+                  "age refresh K = %0d: grant latency above %0d cycles in %0d samples, worst %0d",
+                  age_paths[a], RUNS_LIMIT, age_over[a], age_worst[a]));
+    end
+  endtask
+
+  // ------------------------------------------------------------------
   // Test list
   // ------------------------------------------------------------------
 
@@ -861,6 +1352,7 @@ class frb_cc_tb_tests extends frb_cc_tb_corner;
       "cc_perf_pacing": test_perf_pacing();
       "cc_latency": test_latency();
       "cc_latency_pair": test_latency_pair();
+      "cc_latency_runs": test_latency_runs();
       default: expect_true(0, $sformatf("no test named %s", name));
     endcase
   endtask
