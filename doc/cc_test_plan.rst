@@ -127,8 +127,10 @@ Checks of the testbench
 The overflow of a doorbell is decided when it is applied. The testbench
 decides it when the doorbell is taken, from the bytes granted so far, and
 stops its byte checks of a flow where a grant still in flight could change
-the answer. Only ``cc_errors`` makes doorbells overflow, on a flow whose rate
-rules out a grant in flight.
+the answer. Only ``cc_errors`` and the ``cc_doorbell_runs_*`` tests make
+doorbells overflow, each on a held flow, which cannot be granted while they
+are applied because it runs at one rate unit a path after its first grant or
+has every path timed out.
 
 Rates worked out in the testbench
 ---------------------------------
@@ -180,8 +182,8 @@ a test after 40,000 cycles with no transfer at any port and no APB access,
 after 1,500,000 cycles in all, or after more than 30 errors. A test prints
 ``TEST PASSED`` only when the model reports no mismatch, none of the
 testbench's checks failed, and it made at least as many checks of its own as
-its floor: 2,000 for ``cc_random_*``, 300 for ``cc_registers`` and 100 for
-every other test.
+its floor: 2,000 for ``cc_random_*`` and ``cc_doorbell_runs_random_*``, 300
+for ``cc_registers`` and 100 for every other test.
 
 What is tested where
 ====================
@@ -229,6 +231,9 @@ What is tested where
      - ``cc_disable_queued``, ``cc_disable_window``, ``cc_random_*``
    * - Parameter changes in mid-traffic
      - ``cc_random_*``
+   * - Runs of doorbells of one flow across the top of its unsent bytes,
+       mixed with other flows, cut by a disable and read from inside
+     - ``cc_doorbell_runs_*``
    * - Pacing bound
      - Every test with a fixed-rate flow, ``cc_slow_pacing``,
        ``cc_perf_pacing``
@@ -375,6 +380,58 @@ Tests
        against 24 cycles, and the test prints the worst by n and K with its
        s and d. It fails if a planned run was not judged, and runs with
        ``+max_cycles=14000000``
+   * - ``cc_doorbell_runs_overflow``
+     - Runs of 2 to 9 doorbells of one held flow, 1 to 3 cycles apart and
+       most of them 1 to 7 cycles before its tick, bring its unsent bytes
+       exactly to 2^32 - 1, one byte past it or well past it at the first,
+       a middle or the last doorbell, from a backlog near the top or a small
+       one, often with a smaller doorbell that fits after the dropped one.
+       Ten fixed runs have sums that wrap 32 or 33 bits, or mix a drop of
+       zero bytes with overflow drops. After each run ``CNT_DOORBELLS``,
+       ``CNT_DOORBELL_DROPS``, ``IRQ_STATUS``, ``irq``, ``STATE_UNSENT``
+       and ``STATE_SEQUENCE`` must match the doorbells applied in order, and
+       the flow then grants from its new backlog. The test fails if a kind,
+       position or run length was never taken before the tick, or if no run
+       filled the doorbell queue
+   * - ``cc_doorbell_runs_mixed``
+     - Runs of three flows interleaved with doorbells of two others in 11
+       patterns (``AABAA``, ``ABAB``, ``AAAAAA`` and others), before and
+       away from the run flow's tick under random backpressure, half of them
+       with doorbells small enough that each grant's ``LENGTH`` shows the
+       doorbells it saw. Then runs cut by a disable completing from 1 cycle
+       before to 2 cycles after a doorbell and followed by an enable, reads
+       of ``STATE_UNSENT``, ``STATE_SEQUENCE`` and ``FLOW_STATUS`` of a held
+       flow set up inside its run, and overflow runs of a held flow mixed
+       with other flows' doorbells. The counters, the interrupt and the
+       flows' state are read after each cut and overflow run and every 11
+       interleaved runs
+   * - ``cc_doorbell_runs_busy``
+     - A held flow takes 1 to 8 doorbells one cycle apart, away from its
+       tick and 3 cycles before it, and is disabled as the last one is due
+       or right after it is taken. No ``FLOW_STATUS`` read set up more than
+       32 cycles after both the disable and the window D after the last
+       doorbell may show ``BUSY``
+   * - ``cc_doorbell_runs_order``
+     - A ready fixed-rate flow with MSS 1,500 takes two doorbells 1 to 3
+       cycles apart, away from its tick and with the second 1 cycle before
+       it. The first is 100 bytes or 2,129 bytes, and a read of
+       ``STATE_UNSENT`` is set up from 1 cycle before to 4 cycles after it,
+       or there is no read. The read and the grants must show the second
+       doorbell applied before every grant with a ``TIME`` of its take plus
+       8 or later
+   * - ``cc_doorbell_runs_random_1`` and ``_2``
+     - Two rounds each. A round draws the global parameters with
+       ``RATE_MIN`` from 1 to 16, 4 to 8 flows with any K, MSS, mode and
+       maximum, and a held flow near the top of its unsent bytes. Bursts of
+       2 to 8 doorbells of one flow, 1 to 3 cycles apart and about a third
+       of them just before the flow's tick, run beside feedback storms,
+       changing backpressure, reads, parameter changes, refused writes, and
+       disables and enables, some aimed inside a burst, until 1,800
+       doorbells a round. Each round drains and checks every counter and the
+       state of its flows. The test fails if a burst length, a burst before
+       a tick or one that filled the doorbell queue, a burst cut by a
+       disable, or an overflow, a fit after a drop and the top on the held
+       flow never occurred
    * - ``cc_random_1`` to ``_4``
      - Three rounds each. A round draws the global parameters and 4 to 16
        flows with any K, MSS, mode and maximum, and runs doorbells of random
@@ -703,3 +760,19 @@ Known issues
   while others at the same position waited 6. The worst at an offset may
   therefore not be the one measured. The first 40 doorbells, on eight
   enabled flows, stay 32 cycles away from their flow's tick.
+* The interface bounds the time at which a doorbell is applied only against
+  the grants of its flow, while the model takes every doorbell as applied a
+  window D after it is taken, also for ``STATE_UNSENT`` and ``BUSY``.
+  Doorbells of one flow that are not applied together (other flows'
+  doorbells between them, or a run that would take the unsent bytes past
+  2^32 - 1) are applied about 7 cycles apart, so the last of them can wait
+  about 40 cycles. ``cc_doorbell_runs_random_*`` therefore read a flow's
+  state and poll its ``BUSY`` only 80 cycles after its last doorbell, and
+  ``cc_doorbell_runs_mixed`` polls ``BUSY`` 80 cycles after a disable and
+  reads inside runs only of a held flow. ``cc_doorbell_runs_busy`` and
+  ``cc_doorbell_runs_order`` cover what these leave out for runs of one
+  flow alone.
+* The testbench cannot see which doorbells one pass applies. A run counts as
+  held when its first doorbell is taken 1 to 7 cycles before its flow's
+  tick, which ``cc_latency`` shows to delay a doorbell past the tick, or
+  when ``db_tready`` falls while it is presented.

@@ -148,6 +148,12 @@ class frb_cc_tb_score;
 
   int trace_flow = -1;
 
+  // Every doorbell taken, with its fate: 0 accepted, 1 dropped at the
+  // intake, 2 dropped for overflow
+  longint door_log_cycle[$];
+  int door_log_flow[$];
+  int door_log_fate[$];
+
   function new();
     for (int f = 0; f < FLOWS; f++) flow[f] = new(f);
     if (!$value$plusargs("trace_flow=%d", trace_flow)) trace_flow = -1;
@@ -186,6 +192,9 @@ class frb_cc_tb_score;
     count_feedback_drops = 0;
     counters_open = 0;
     last_time = -1;
+    door_log_cycle.delete();
+    door_log_flow.delete();
+    door_log_fate.delete();
     foreach (latency_armed[f]) latency_armed[f] = 0;
   endfunction
 
@@ -225,8 +234,12 @@ class frb_cc_tb_score;
     longint bytes = longint'(data[DB_BYTES_LSB+:32]);
     frb_cc_tb_flow fl = flow[f];
     count_doorbells++;
+    door_log_cycle.push_back(t);
+    door_log_flow.push_back(f);
+    door_log_fate.push_back(0);
     if (bytes == 0 || !fl.enabled_in(t)) begin
       count_doorbell_drops++;
+      door_log_fate[$] = 1;
       return;
     end
 
@@ -241,6 +254,7 @@ class frb_cc_tb_score;
         counters_open = 1;
       end
       count_doorbell_drops++;
+      door_log_fate[$] = 2;
       return;
     end
     if (f == trace_flow || trace_flow == FLOWS) $display("[%0d] score: doorbell of flow %0d, %0d bytes", t, f, bytes);

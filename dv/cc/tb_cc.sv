@@ -61,8 +61,9 @@ module tb_cc;
   );
 
   `include "frb_cc_tb_mutant.svh"
+  `include "frb_cc_tb_runs.svh"
 
-  frb_cc_tb_mutant env;
+  frb_cc_tb_runs env;
 
   // Hand every transfer at the ports to the model and the scoreboard, in a
   // fixed order each cycle: doorbell, feedback, APB, grant. The model takes

@@ -1,0 +1,1561 @@
+// Runs of doorbells of one flow
+
+class frb_cc_tb_run;
+  string name;
+
+  // Boundary kind (0 exactly at the top, 1 one byte past, 2 well past, -1
+  // none) and the position of the boundary doorbell among the run flow's
+  int kind = -1;
+  int position = -1;
+
+  // Unsent bytes of the run flow before the run, and each doorbell: the
+  // flow by letter (0 the run flow), its bytes and the cycles after the
+  // doorbell before it. The run flow's first doorbell is due lead cycles
+  // before its tick.
+  longint start;
+  int letter[$];
+  longint bytes[$];
+  int gap[$];
+  int lead;
+
+  // A read or a disable of the run flow aimed at a doorbell of the run
+  bit read_set;
+  logic [11:0] read_addr;
+  bit cut;
+  int action_index;
+  int action_offset;
+
+  // Expected: fate of each doorbell (0 applied, 1 dropped at the intake,
+  // 2 dropped for overflow) and the run flow's unsent bytes after each of
+  // its doorbells
+  int fate[$];
+  longint prefix[$];
+  longint final_unsent;
+  int drops;
+  bit fit_after_drop;
+  bit reached_top;
+
+  // Seen at the ports
+  int log_index;
+  int stall_before;
+  longint taken[$];
+  int taken_fate[$];
+  bit stalled;
+  longint read_setup;
+  longint read_complete;
+  logic [31:0] read_data;
+  longint cut_cycle = -1;
+endclass
+
+class frb_cc_tb_runs extends frb_cc_tb_mutant;
+  localparam longint TOP = 64'hFFFF_FFFF;
+  localparam int KINDS = 3;
+  localparam int POSITIONS = 3;
+  localparam int NEAR_LEAD = 7;
+  localparam int GAP_MAX = 3;
+  localparam int LENGTH_MAX = 8;
+
+  // A flow's queued doorbells can be applied later than the window D after
+  // they are taken, and keep the flow BUSY until then (cc_doorbell_runs_busy
+  // shows it). Tests other than that one wait this long after a flow's last
+  // doorbell before they read its state or poll its BUSY.
+  localparam int QUEUE_DRAIN = 80;
+
+  // Cases of cc_doorbell_runs_overflow
+  int case_runs[KINDS][POSITIONS];
+  int case_near[KINDS][POSITIONS];
+  int length_near[LENGTH_MAX + 2];
+  int fit_after_drop_runs[POSITIONS];
+  int special_runs;
+  int special_planned;
+  int held_runs;
+  int near_runs;
+  int away_runs;
+  int stalled_runs;
+  int overflow_drops;
+
+  // Cases of cc_doorbell_runs_mixed
+  int pattern_near[$];
+  int pattern_away[$];
+  int cut_planned;
+  int cut_mid;
+  int cut_held;
+  int read_inside[3];
+  int read_partial;
+  int busy_seen;
+  int mixed_overflow;
+  int mixed_fit_after_drop;
+
+  // State of cc_doorbell_runs_random
+  int burst_flow = -1;
+  longint burst_first;
+  longint burst_last;
+  longint burst_end[FLOWS];
+  bit toggling[FLOWS];
+  bit reading[FLOWS];
+  int held_flow = -1;
+  longint held_plan;
+  int burst_lengths[LENGTH_MAX + 1];
+  int burst_near;
+  int burst_stalled;
+  int burst_cut;
+  int burst_doorbells;
+  int bursts;
+  int held_bursts;
+  int held_overflow;
+  int held_fit_after_drop;
+  int held_top;
+  int aimed_disables;
+  int other_disables;
+
+  function new(virtual frb_cc_tb_if vif);
+    super.new(vif);
+  endfunction
+
+  function string boundary_name(int kind);
+    case (kind)
+      0: return "exactly at the top";
+      1: return "one byte past";
+      2: return "well past";
+      default: return "special";
+    endcase
+  endfunction
+
+  function string position_name(int position);
+    case (position)
+      0: return "first";
+      1: return "middle";
+      2: return "last";
+      default: return "-";
+    endcase
+  endfunction
+
+  function string text_if(bit condition, string yes, string no = "");
+    return condition ? yes : no;
+  endfunction
+
+  function longint period();
+    return longint'(1) << score.period_bits();
+  endfunction
+
+  // ------------------------------------------------------------------
+  // Planning
+  // ------------------------------------------------------------------
+
+  // Apply the run flow's doorbells in the order taken, as the engine must.
+  // Doorbells of a cut run taken after the disable are dropped at the
+  // intake.
+  function void settle(frb_cc_tb_run run);
+    longint unsent = run.start;
+    bit dropped = 0;
+    run.fate.delete();
+    run.prefix.delete();
+    run.drops = 0;
+    run.fit_after_drop = 0;
+    run.reached_top = 0;
+    run.prefix.push_back(unsent);
+    foreach (run.bytes[i]) begin
+      int fate = 0;
+      if (run.letter[i] == 0) begin
+        if (run.bytes[i] == 0 || (run.cut_cycle >= 0 && run.taken.size() > i &&
+                                  run.taken[i] > run.cut_cycle))
+          fate = 1;
+        else if (unsent + run.bytes[i] > TOP) fate = 2;
+        else begin
+          unsent += run.bytes[i];
+          if (dropped) run.fit_after_drop = 1;
+          if (unsent == TOP) run.reached_top = 1;
+        end
+        if (fate == 2) dropped = 1;
+        if (fate != 0) run.drops++;
+        run.prefix.push_back(unsent);
+      end
+      run.fate.push_back(fate);
+    end
+    run.final_unsent = unsent;
+  endfunction
+
+  function void add_doorbell(frb_cc_tb_run run, int letter, longint bytes, int gap);
+    run.letter.push_back(letter);
+    run.bytes.push_back(bytes);
+    run.gap.push_back(run.bytes.size() == 1 ? 0 : gap);
+  endfunction
+
+  function int random_gap();
+    return $urandom_range(GAP_MAX, 1);
+  endfunction
+
+  // A run of one flow whose boundary doorbell is the first, a middle or
+  // the last one. Doorbells before it fit. A small backlog is lifted by a
+  // large doorbell first when the boundary must go well past the top.
+  function frb_cc_tb_run boundary_run(int kind, int position, int length, bit near_top);
+    frb_cc_tb_run run = new();
+    int k;
+    longint s;
+    longint room;
+    longint b;
+    bit tight = $urandom_range(3) == 0;
+    if (position == 1 && length < 3) length = 3;
+    k = position == 0 ? 0 : (position == 2 ? length - 1 : $urandom_range(length - 2, 1));
+    run.kind = kind;
+    run.position = position;
+    if (near_top) run.start = TOP - longint'($urandom_range(200000, 50000));
+    else if (kind == 2 && k == 0) run.start = longint'($urandom_range(1 << 28, 1 << 24));
+    else run.start = longint'($urandom_range(4000, 1));
+    s = run.start;
+    for (int i = 0; i < length; i++) begin
+      room = TOP - s;
+      if (i < k) begin
+        if (!near_top && kind == 2 && i == k - 1 && s < (longint'(1) << 24))
+          b = longint'($urandom_range(32'hC000_0000, 32'h4000_0000));
+        else b = longint'($urandom_range(4000, 1));
+      end else if (i == k) begin
+        case (kind)
+          0: b = room;
+          1: b = room + 1;
+          default: b = room + longint'($urandom_range(32'(s), 1 << 20));
+        endcase
+      end else if (i == k + 1 && kind != 0) begin
+        b = $urandom_range(2) == 0 ? room : longint'($urandom_range(32'(min2(room, 4000)), 1));
+      end else begin
+        case ($urandom_range(3))
+          0, 1: b = longint'($urandom_range(4000, 1));
+          2: b = room + 1;
+          default: b = longint'($urandom_range(32'hFFFF_FFFF, 32'h8000_0000));
+        endcase
+      end
+      if (s + b <= TOP) s += b;
+      add_doorbell(run, 0, b, tight ? 1 : random_gap());
+    end
+    run.name = $sformatf("%s at the %s of %0d", boundary_name(kind), position_name(position), length);
+    return run;
+  endfunction
+
+  // Runs whose sums wrap a narrow adder, and drops at the intake and for
+  // overflow in one run
+  function frb_cc_tb_run special_run(int index);
+    frb_cc_tb_run run = new();
+    longint half = longint'(1) << 31;
+    longint quarter = longint'(1) << 30;
+    case (index)
+      0: begin
+        run.start = 5;
+        run.bytes = '{TOP, TOP, 2, 100};
+      end
+      1: begin
+        run.start = 0;
+        run.bytes = '{half, half};
+      end
+      2: begin
+        run.start = 0;
+        run.bytes = '{half, half - 1, 1};
+      end
+      3: begin
+        run.start = 100;
+        run.bytes = '{quarter, quarter, quarter, quarter};
+      end
+      4: begin
+        run.start = TOP - 10;
+        run.bytes = '{5, TOP, 5, 1};
+      end
+      5: begin
+        run.start = 1;
+        run.bytes = '{TOP, TOP, TOP, TOP, TOP, 1};
+      end
+      6: begin
+        run.start = TOP - 8;
+        run.bytes = '{1, 1, 1, 1, 1, 1, 1, 1, 1};
+      end
+      7: begin
+        run.start = 3;
+        run.bytes = '{TOP - 4, 0, 1, 1};
+      end
+      8: begin
+        run.start = (longint'(1) << 32) - (longint'(1) << 20);
+        run.bytes = '{longint'(1) << 19, longint'(1) << 19, longint'(1) << 19};
+      end
+      default: begin
+        run.start = TOP - 1;
+        run.bytes = '{1, 1, 1, 1};
+      end
+    endcase
+    foreach (run.bytes[i]) begin
+      run.letter.push_back(0);
+      run.gap.push_back(i == 0 ? 0 : 1 + i % GAP_MAX);
+    end
+    run.name = $sformatf("special %0d", index);
+    return run;
+  endfunction
+
+  // Spread the run flow's doorbells over a pattern of letters, the others
+  // going to flows with bytes of their own
+  function void interleave(frb_cc_tb_run run, string pattern, int other_bytes);
+    longint own[$] = run.bytes;
+    int next = 0;
+    run.bytes.delete();
+    run.letter.delete();
+    run.gap.delete();
+    for (int i = 0; i < pattern.len(); i++) begin
+      int letter = pattern[i] - "A";
+      longint b;
+      if (letter == 0) begin
+        b = own[next];
+        next++;
+      end else b = longint'($urandom_range(other_bytes, 1));
+      add_doorbell(run, letter, b, random_gap());
+    end
+  endfunction
+
+  function int count_letter(string pattern, byte letter);
+    int n = 0;
+    for (int i = 0; i < pattern.len(); i++) if (pattern[i] == letter) n++;
+    return n;
+  endfunction
+
+  // Planned cycle of doorbell index when the first is due at first
+  function longint planned_cycle(frb_cc_tb_run run, longint first, int index);
+    longint at = first;
+    for (int i = 1; i <= index; i++) at += run.gap[i];
+    return at;
+  endfunction
+
+  function int first_own(frb_cc_tb_run run);
+    foreach (run.letter[i]) if (run.letter[i] == 0) return i;
+    return 0;
+  endfunction
+
+  // First cycle from which a span of cycles keeps 40 cycles clear of the
+  // tick of every enabled flow
+  function longint quiet_start(longint from, int span);
+    longint t = from;
+    bit moved = 1;
+    while (moved) begin
+      moved = 0;
+      for (int f = 0; f < FLOWS; f++) begin
+        longint tick;
+        if (!score.flow[f].enabled) continue;
+        tick = score.next_tick(f, t - 40);
+        if (tick <= t + span + 40) begin
+          t = tick + 41;
+          moved = 1;
+        end
+      end
+    end
+    return t;
+  endfunction
+
+  // Cycles from a doorbell taken in cycle t to its flow's next tick
+  function longint tick_lead(int f, longint t);
+    return score.next_tick(f, t) - t;
+  endfunction
+
+  // ------------------------------------------------------------------
+  // Sending a run
+  // ------------------------------------------------------------------
+
+  // Queue the run's doorbells from cycle first on, make the read or the
+  // disable it asks for, and wait until every doorbell is taken
+  task perform_run(frb_cc_tb_run run, int flows[3], longint first);
+    longint action_at = -1;
+    run.log_index = score.door_log_cycle.size();
+    run.stall_before = db.stall_cycles;
+    foreach (run.bytes[i]) begin
+      doorbell(flows[run.letter[i]], run.bytes[i], planned_cycle(run, first, i));
+      if (i == run.action_index) action_at = planned_cycle(run, first, i) + run.action_offset;
+    end
+
+    if (run.read_set) begin
+      bit slverr, done;
+      wait_until(action_at);
+      apb.transfer(0, run.read_addr, '0, 4'h0, run.read_data, slverr, done, run.read_setup);
+      run.read_complete = now() - 1;
+      expect_true(done && !slverr, $sformatf("%s: read of %03h refused", run.name, run.read_addr));
+    end
+    if (run.cut) begin
+      wait_until(action_at - 1);
+      disable_flow(flows[0]);
+      run.cut_cycle = score.flow[flows[0]].disable_cycle;
+    end
+
+    while (!db.idle()) cycles(1);
+    run.taken.delete();
+    run.taken_fate.delete();
+    foreach (run.bytes[i]) begin
+      int k = run.log_index + i;
+      bit present = k < score.door_log_cycle.size();
+      expect_true(present && score.door_log_flow[k] == flows[run.letter[i]], $sformatf(
+                  "%s: doorbell %0d of the run missing from the log", run.name, i));
+      run.taken.push_back(present ? score.door_log_cycle[k] : -1);
+      run.taken_fate.push_back(present ? score.door_log_fate[k] : -1);
+    end
+    run.stalled = db.stall_cycles != run.stall_before;
+  endtask
+
+  function string run_text(frb_cc_tb_run run, longint tick);
+    string text = "";
+    foreach (run.bytes[i]) begin
+      string mark = "";
+      string other = text_if(run.letter[i] == 1, "B:", text_if(run.letter[i] == 2, "C:"));
+      if (run.fate.size() > i) mark = text_if(run.fate[i] == 0, "+", text_if(run.fate[i] == 1, "x", "-"));
+      text = {text, $sformatf(" %s%s%0d@%0d", other,
+                               mark, run.bytes[i], run.taken[i] - tick)};
+    end
+    return text;
+  endfunction
+
+  // ------------------------------------------------------------------
+  // One run of a flow held back near its top
+  // ------------------------------------------------------------------
+
+  // Enable the run flow so that no grant can pass while its run is
+  // applied, bring its unsent bytes to the run's start, take the run and
+  // check the drops, the interrupt and the unsent bytes. The flow is held
+  // either by a time-out of every path (three ticks down, at a rate that
+  // drains it afterwards) or by one rate unit a path, which leaves every
+  // path a whole MSS in debt for at least 2^18 cycles after its first
+  // grant. Doorbells of the other flows of a pattern go to flows[1] and
+  // flows[2].
+  task overflow_case(frb_cc_tb_run run, int flows[3], bit hold, int paths, int mss);
+    int f = flows[0];
+    frb_cc_tb_flow fl = score.flow[f];
+    logic [31:0] data;
+    logic [31:0] status;
+    longint down = -1;
+    longint tick;
+    longint first;
+    longint grants;
+    longint drops_before;
+    longint least, most;
+    int own = first_own(run);
+    bit by_tick;
+
+    // Hold the flow
+    configure(f, paths, 1, mss, hold ? 'h40000 : paths);
+    enable(f);
+    fl.frozen = 1;
+    if (hold) begin
+      for (int p = 0; p < paths; p++) feedback(f, p, 3);
+      wait_streams_idle();
+      down = score.next_tick(f, fb.taken_cycle + FB_LEAD);
+      wait_until(down + 8);
+      flow_status(f, status);
+      expect_true(status[STATUS_PATHS_UP_LSB+:PATHS] == 0, $sformatf(
+                  "%s: flow %0d PATHS_UP %b after its time-outs", run.name, f,
+                  status[STATUS_PATHS_UP_LSB+:PATHS]));
+    end else begin
+      longint start = now();
+      doorbell(f, longint'(paths) * mss);
+      while (fl.grants < paths && now() - start < 2000) cycles(1);
+      expect_true(fl.grants == paths, $sformatf("%s: flow %0d made %0d of its %0d first grants",
+                                                run.name, f, fl.grants, paths));
+    end
+    if (run.start > 0) doorbell(f, run.start);
+    wait_streams_idle();
+    cycles(80);
+    grants = fl.grants;
+
+    // Start from a known state
+    write_expect(REG_IRQ_STATUS, 32'h7, 0, "clear IRQ_STATUS");
+    read_expect(REG_IRQ_STATUS, 0, '1, {run.name, ": IRQ_STATUS before the run"});
+    read_state(f, 0, REG_STATE_UNSENT, data);
+    expect_true(longint'(data) == run.start, $sformatf("%s: STATE_UNSENT %0d before the run, expected %0d",
+                                                       run.name, data, run.start));
+    drops_before = score.count_doorbell_drops;
+
+    // Place the run's first own doorbell lead cycles before a tick
+    if (hold) tick = down + period();
+    else tick = score.next_tick(f, now() + max2(run.lead, 0) + 40);
+    first = tick - run.lead - (planned_cycle(run, 0, own) - planned_cycle(run, 0, 0));
+    expect_true(first > now() + 1, $sformatf("%s: run due in cycle %0d, too late", run.name, first));
+    perform_run(run, flows, first);
+    settle(run);
+    cycles(100);
+
+    // Drops, the interrupt and the unsent bytes against the plan
+    read_expect(REG_CNT_DOORBELLS, 32'(score.count_doorbells), '1, {run.name, ": CNT_DOORBELLS"});
+    read_value(REG_CNT_DOORBELL_DROPS, data);
+    expect_true(longint'(data) == score.count_doorbell_drops && score.count_doorbell_drops -
+                drops_before == run.drops, $sformatf(
+                "%s: CNT_DOORBELL_DROPS %0d, scoreboard %0d, %0d drops planned in the run", run.name,
+                data, score.count_doorbell_drops, run.drops));
+    read_value(REG_IRQ_STATUS, status);
+    expect_true(status == 32'(run.drops > 0) && vif.irq === status[0], $sformatf(
+                "%s: IRQ_STATUS %08h and irq %b after %0d drops", run.name, status, vif.irq, run.drops));
+    read_state(f, 0, REG_STATE_UNSENT, data);
+    expect_true(longint'(data) == run.final_unsent && fl.unsent() == run.final_unsent, $sformatf(
+                "%s: STATE_UNSENT %0d, scoreboard %0d, planned %0d", run.name, data, fl.unsent(),
+                run.final_unsent));
+    read_value(REG_STATE_SEQUENCE, data);
+    expect_true(longint'(data) == (fl.granted & TOP), $sformatf("%s: STATE_SEQUENCE %0d, expected %0d",
+                                                                run.name, data, fl.granted));
+    least = longint'(frb_cc_model_unsent(f, 32'(now()), 0));
+    most = longint'(frb_cc_model_unsent(f, 32'(now()), 1));
+    expect_true(least == run.final_unsent && most == run.final_unsent, $sformatf(
+                "%s: model holds %0d to %0d unsent bytes, planned %0d", run.name, least, most,
+                run.final_unsent));
+    foreach (run.fate[i])
+      expect_true(run.taken_fate[i] == run.fate[i], $sformatf(
+                  "%s: scoreboard gave doorbell %0d fate %0d, planned %0d", run.name, i,
+                  run.taken_fate[i], run.fate[i]));
+    expect_true(fl.grants == grants, $sformatf(
+                "%s: flow %0d made a grant while its run was applied, so the overflow is not judged",
+                run.name, f));
+    write_expect(REG_IRQ_STATUS, 32'h7, 0, "clear IRQ_STATUS");
+
+    by_tick = tick_lead(f, run.taken[own]) >= 1 && tick_lead(f, run.taken[own]) <= NEAR_LEAD;
+    $display("[%0d] %s on flow %0d (%s, K = %0d, MSS %0d): start %0d, final %0d, %0d drops, tick %0d, lead %0d%s:%s",
+             now(), run.name, f, text_if(hold, "paths down", "one rate unit"), paths, mss, run.start,
+             run.final_unsent, run.drops, tick, tick - run.taken[own], text_if(run.stalled, ", db_tready low"),
+             run_text(run, tick));
+    overflow_drops += run.drops;
+    if (by_tick) near_runs++;
+    else if (tick - run.taken[own] > 64) away_runs++;
+    if (run.stalled) stalled_runs++;
+    if (by_tick || run.stalled) held_runs++;
+    if (run.kind >= 0) begin
+      case_runs[run.kind][run.position]++;
+      if (by_tick) case_near[run.kind][run.position]++;
+      if (run.fit_after_drop) fit_after_drop_runs[run.position]++;
+    end
+    if (by_tick && run.bytes.size() <= LENGTH_MAX + 1) length_near[run.bytes.size()]++;
+
+    // Let the paths come back and grant from the new backlog, or disable
+    if (hold) begin
+      longint start;
+      wait_until(down + 3 * period() + 8);
+      start = now();
+      if (fl.unsent() <= 400000) begin
+        while ((fl.unsent() > 0 || vif.gr_tvalid === 1'b1) && now() - start < 40000) cycles(1);
+        expect_true(fl.unsent() == 0, $sformatf("%s: flow %0d left %0d bytes ungranted", run.name,
+                                                f, fl.unsent()));
+      end else begin
+        while (fl.grants < grants + 12 && now() - start < 40000) cycles(1);
+        expect_true(fl.grants >= grants + 12, $sformatf("%s: flow %0d made %0d grants after its paths came back",
+                                                        run.name, f, fl.grants - grants));
+      end
+    end
+    disable_flow(f);
+    wait_not_busy(f, 20000);
+    read_state(f, 0, REG_STATE_UNSENT, data);
+    expect_true(longint'(data) == fl.unsent(), $sformatf("%s: STATE_UNSENT %0d after the disable, expected %0d",
+                                                         run.name, data, fl.unsent()));
+    read_value(REG_STATE_SEQUENCE, data);
+    expect_true(longint'(data) == (fl.granted & TOP), $sformatf(
+                "%s: STATE_SEQUENCE %0d after the disable, expected %0d", run.name, data, fl.granted));
+  endtask
+
+  // Counters and the state of some flows with the engine idle
+  task idle_check(string what, int flows[$]);
+    logic [31:0] data;
+    wait_streams_idle();
+    wait_drained();
+    while (vif.gr_tvalid === 1'b1) cycles(1);
+    cycles(80);
+    expect_true(!score.counters_open, {what, ": the scoreboard lost track of a flow's bytes"});
+    for (int i = 0; i < 8; i++) begin
+      read_value(REG_CNT_DOORBELLS + 12'(4 * i), data);
+      expect_true(longint'(data) == (score.counter(i) & TOP), $sformatf(
+                  "%s: counter %03h reads %0d, expected %0d", what, REG_CNT_DOORBELLS + 12'(4 * i),
+                  data, score.counter(i)));
+    end
+    foreach (flows[i]) begin
+      frb_cc_tb_flow fl = score.flow[flows[i]];
+      longint least, most;
+      read_state(flows[i], 0, REG_STATE_UNSENT, data);
+      expect_true(longint'(data) == fl.unsent(), $sformatf("%s: flow %0d STATE_UNSENT %0d, expected %0d",
+                                                           what, flows[i], data, fl.unsent()));
+      read_value(REG_STATE_SEQUENCE, data);
+      expect_true(longint'(data) == (fl.granted & TOP), $sformatf(
+                  "%s: flow %0d STATE_SEQUENCE %0d, expected %0d", what, flows[i], data, fl.granted));
+      least = longint'(frb_cc_model_unsent(flows[i], 32'(now()), 0));
+      most = longint'(frb_cc_model_unsent(flows[i], 32'(now()), 1));
+      expect_true(least == fl.unsent() && most == fl.unsent(), $sformatf(
+                  "%s: model holds %0d to %0d unsent bytes of flow %0d, expected %0d", what, least,
+                  most, flows[i], fl.unsent()));
+    end
+    $display("[%0d] %s: counters and state of %0d flows match, %0d doorbells, %0d drops, %0d grants",
+             now(), what, flows.size(), score.count_doorbells, score.count_doorbell_drops,
+             score.count_grants);
+  endtask
+
+  // ------------------------------------------------------------------
+  // cc_doorbell_runs_overflow
+  // ------------------------------------------------------------------
+
+  task test_runs_overflow();
+    int flows[4] = '{5, 22, 39, 56};
+    int lengths[6] = '{2, 3, 4, 5, 6, 8};
+    int mss_choices[3] = '{64, 1500, 9216};
+    frb_cc_tb_run runs[$];
+    bit missing = 0;
+    set_param(REG_PERIOD, 10);
+    set_param(REG_RATE_MIN, 1);
+    set_param(REG_HOLD_TICKS, 3);
+    set_param(REG_IRQ_ENABLE, 1);
+    db.gap_percent = 0;
+
+    // Every boundary kind at every position, near the top and from a
+    // small backlog, each a few cycles before the flow's tick
+    for (int near_top = 0; near_top < 2; near_top++)
+      for (int kind = 0; kind < KINDS; kind++)
+        for (int position = 0; position < POSITIONS; position++) begin
+          frb_cc_tb_run run = boundary_run(kind, position, lengths[runs.size() % 6], near_top);
+          run.lead = 1 + runs.size() % NEAR_LEAD;
+          runs.push_back(run);
+        end
+
+    // Narrow sums and mixed drops, then random runs near, away from and
+    // just after the tick
+    special_planned = 10;
+    for (int i = 0; i < special_planned; i++) begin
+      frb_cc_tb_run run = special_run(i);
+      run.lead = 1 + i % NEAR_LEAD;
+      runs.push_back(run);
+    end
+    for (int i = 0; i < 10; i++) begin
+      frb_cc_tb_run run = boundary_run($urandom_range(KINDS - 1), $urandom_range(POSITIONS - 1),
+                                       $urandom_range(LENGTH_MAX, 2), $urandom_range(1));
+      case (i % 4)
+        0, 1: run.lead = $urandom_range(NEAR_LEAD, 1);
+        2: run.lead = $urandom_range(600, 300);
+        default: run.lead = -int'($urandom_range(3));
+      endcase
+      runs.push_back(run);
+    end
+    $display("[%0d] %0d runs planned", now(), runs.size());
+
+    foreach (runs[i]) begin
+      int run_flows[3] = '{flows[i % 4], -1, -1};
+      bit hold = i % 2 == 0;
+      int paths = hold ? 1 + (i / 2) % 2 : 1 + (i / 2) % 4;
+      settle(runs[i]);
+      overflow_case(runs[i], run_flows, hold, paths, mss_choices[i % 3]);
+      if (runs[i].kind < 0) special_runs++;
+      if (i % 8 == 7) $display("[%0d] %0d of %0d runs done, %0d overflow drops so far", now(), i + 1,
+                               runs.size(), overflow_drops);
+    end
+
+    // Runs of each kind, and whether each planned case was met
+    for (int kind = 0; kind < KINDS; kind++)
+      for (int position = 0; position < POSITIONS; position++) begin
+        $display("[%0d] %s at the %s: %0d runs, %0d of them 1 to %0d cycles before the tick", now(),
+                 boundary_name(kind), position_name(position), case_runs[kind][position],
+                 case_near[kind][position], NEAR_LEAD);
+        if (case_near[kind][position] == 0) missing = 1;
+      end
+    foreach (lengths[i]) begin
+      $display("[%0d] runs of %0d doorbells before the tick: %0d", now(), lengths[i],
+               length_near[lengths[i]]);
+      if (length_near[lengths[i]] == 0) missing = 1;
+    end
+    $display("[%0d] overflow runs: %0d held (%0d before the tick, %0d with db_tready low), %0d away from it, %0d specials, a fit after a drop in %0d first and %0d middle runs, %0d overflow drops",
+             now(), held_runs, near_runs, stalled_runs, away_runs, special_runs,
+             fit_after_drop_runs[0], fit_after_drop_runs[1], overflow_drops);
+    final_check();
+
+    // Judge the plan after the final check, because a failed check stops
+    // the run in Verilator
+    expect_true(!missing, "a boundary kind, position or run length was never taken before the tick");
+    expect_true(stalled_runs > 0, "no run filled the doorbell queue");
+    expect_true(away_runs > 0, "no run was taken away from the tick");
+    expect_true(fit_after_drop_runs[0] > 0 && fit_after_drop_runs[1] > 0,
+                "no run had a doorbell fit after a dropped one at the first and middle positions");
+    expect_true(special_runs == special_planned, $sformatf("%0d of %0d special runs taken", special_runs,
+                                                           special_planned));
+  endtask
+
+  // ------------------------------------------------------------------
+  // cc_doorbell_runs_mixed
+  // ------------------------------------------------------------------
+
+  localparam int MIXED_PATTERNS = 11;
+
+  function string mixed_pattern(int index);
+    case (index)
+      0: return "AABAA";
+      1: return "ABAB";
+      2: return "ABBA";
+      3: return "AAABBB";
+      4: return "BAAAA";
+      5: return "AAAAB";
+      6: return "ABACA";
+      7: return "AABBAACC";
+      8: return "ABABABAB";
+      9: return "AAAAAA";
+      default: return "ABCABC";
+    endcase
+  endfunction
+
+  // Bytes for the run flow of an interleaved run. Small ones make every
+  // grant shorter than MSS, so its LENGTH shows which doorbells it saw.
+  function frb_cc_tb_run plain_run(string pattern, int mss, bit short_bytes = 0);
+    frb_cc_tb_run run = new();
+    int own = count_letter(pattern, "A");
+    run.start = 0;
+    for (int i = 0; i < own; i++)
+      add_doorbell(run, 0, $urandom_range(short_bytes ? 200 : 2 * mss, 1), 1);
+    interleave(run, pattern, 2000);
+    foreach (run.gap[i]) if (i > 0 && $urandom_range(99) < 15) run.gap[i] = $urandom_range(10, 4);
+    run.name = pattern;
+    return run;
+  endfunction
+
+  // First cycle of a run whose first own doorbell lands lead cycles before
+  // the flow's tick, or clear of every tick when away
+  function longint place_run(frb_cc_tb_run run, int f, bit by_tick, int lead);
+    int own = first_own(run);
+    longint lead_in = planned_cycle(run, 0, own);
+    longint span = planned_cycle(run, 0, run.bytes.size() - 1);
+    longint tick;
+    if (!by_tick) return quiet_start(now() + 10, int'(span));
+    tick = score.next_tick(f, now() + lead_in + lead + 12);
+    return tick - lead - lead_in;
+  endfunction
+
+  task random_sink();
+    sink.mode = $urandom_range(2);
+    sink.ready_percent = $urandom_range(90, 20);
+  endtask
+
+  task test_runs_mixed();
+    int a_flows[3] = '{3, 20, 41};
+    int a_mss[3] = '{1500, 700, 9216};
+    int b_flow = 9;
+    int c_flow = 52;
+    int z_flow = 30;
+    int busy_flows[$] = '{3, 20, 41, 9, 52};
+    int runs = 0;
+    bit missing = 0;
+    set_param(REG_PERIOD, 11);
+    set_param(REG_RATE_MIN, 1);
+    set_param(REG_HOLD_TICKS, 3);
+    set_param(REG_IRQ_ENABLE, 7);
+    db.gap_percent = 0;
+    for (int i = 0; i < MIXED_PATTERNS; i++) begin
+      pattern_near.push_back(0);
+      pattern_away.push_back(0);
+    end
+    start_flow(3, 1, 1, 1500, 'h10000);
+    start_flow(20, 3, 0, 700, 'h60000);
+    start_flow(41, 4, 1, 9216, 'hFFFFF);
+    start_flow(9, 2, 1, 256, 'h20000);
+    start_flow(52, 1, 0, 64, 'h8000);
+
+    // Interleaved runs near and away from the run flow's tick
+    $display("[%0d] interleaved runs", now());
+    for (int i = 0; i < 3 * MIXED_PATTERNS; i++) begin
+      int k = i % 3;
+      int pattern = i % MIXED_PATTERNS;
+      int run_flows[3] = '{a_flows[k], b_flow, c_flow};
+      bit by_tick = i % 4 != 3;
+      int lead = $urandom_range(NEAR_LEAD, 1);
+      frb_cc_tb_run run = plain_run(mixed_pattern(pattern), a_mss[k], i % 2);
+      longint first;
+      longint tick;
+      random_sink();
+      first = place_run(run, a_flows[k], by_tick, lead);
+      if (i % 5 == 4) fork
+        begin
+          sink.stall = 1;
+          cycles($urandom_range(200, 50));
+          sink.stall = 0;
+        end
+      join_none
+      perform_run(run, run_flows, first);
+      settle(run);
+      tick = score.next_tick(a_flows[k], run.taken[first_own(run)]);
+      if (tick - run.taken[first_own(run)] >= 1 && tick - run.taken[first_own(run)] <= NEAR_LEAD)
+        pattern_near[pattern]++;
+      else pattern_away[pattern]++;
+      $display("[%0d] run %s of flow %0d, sink mode %0d, tick %0d%s:%s", now(), run.name,
+               a_flows[k], sink.mode, tick, text_if(run.stalled, ", db_tready low"), run_text(run, tick));
+      runs++;
+      if (runs % 11 == 0) begin
+        sink.stall = 0;
+        idle_check($sformatf("after %0d interleaved runs", runs), busy_flows);
+      end
+    end
+
+    // A disable that lands inside a run, then an enable
+    $display("[%0d] runs cut by a disable", now());
+    for (int i = 0; i < 12; i++) begin
+      int k = i % 3;
+      int offsets[4] = '{-1, 0, 1, 2};
+      string patterns[4] = '{"AABAA", "AAAAA", "ABABA", "AAABAA"};
+      int run_flows[3] = '{a_flows[k], b_flow, c_flow};
+      frb_cc_tb_flow fl = score.flow[a_flows[k]];
+      frb_cc_tb_run run = plain_run(patterns[i % 4], a_mss[k]);
+      logic [31:0] data;
+      longint first;
+      longint drops_before = score.count_doorbell_drops;
+      int own_seen = 0;
+      int accepted = 0;
+      int dropped = 0;
+      bit late_accept = 0;
+      random_sink();
+      write_expect(REG_IRQ_STATUS, 32'h7, 0, "clear IRQ_STATUS");
+      run.cut = 1;
+      foreach (run.letter[j]) begin
+        if (run.letter[j] == 0) own_seen++;
+        if (run.letter[j] == 0 && own_seen == 2 + i % 2) begin
+          run.action_index = j;
+          break;
+        end
+      end
+      run.action_offset = offsets[i / 3];
+      first = place_run(run, a_flows[k], i % 4 != 3, $urandom_range(NEAR_LEAD, 1));
+      perform_run(run, run_flows, first);
+      settle(run);
+      cut_planned++;
+      cycles(QUEUE_DRAIN);
+      wait_not_busy(a_flows[k], 20000);
+      cycles(100);
+
+      // Doorbells after the disable are dropped and the rest are kept
+      foreach (run.letter[j]) begin
+        if (run.letter[j] != 0) continue;
+        if (run.fate[j] == 0) begin
+          accepted++;
+          if (run.taken[j] > run.cut_cycle - DB_WINDOW) late_accept = 1;
+        end else dropped++;
+        expect_true(run.taken_fate[j] == run.fate[j], $sformatf(
+                    "cut run %s: scoreboard gave doorbell %0d fate %0d, expected %0d", run.name, j,
+                    run.taken_fate[j], run.fate[j]));
+      end
+      read_value(REG_CNT_DOORBELL_DROPS, data);
+      expect_true(longint'(data) == score.count_doorbell_drops &&
+                  score.count_doorbell_drops - drops_before == dropped, $sformatf(
+                  "cut run %s: CNT_DOORBELL_DROPS %0d, scoreboard %0d, %0d doorbells after the disable",
+                  run.name, data, score.count_doorbell_drops, dropped));
+      read_expect(REG_IRQ_STATUS, 32'(dropped > 0), '1, {"cut run ", run.name, ": IRQ_STATUS"});
+      read_state(a_flows[k], 0, REG_STATE_UNSENT, data);
+      expect_true(longint'(data) == fl.unsent(), $sformatf(
+                  "cut run %s: STATE_UNSENT %0d after the disable, expected %0d", run.name, data,
+                  fl.unsent()));
+      read_value(REG_STATE_SEQUENCE, data);
+      expect_true(longint'(data) == (fl.granted & TOP), $sformatf(
+                  "cut run %s: STATE_SEQUENCE %0d after the disable, expected %0d", run.name, data,
+                  fl.granted));
+      if (accepted > 0 && dropped > 0) cut_mid++;
+      if (accepted > 0 && dropped > 0 && late_accept) cut_held++;
+      $display("[%0d] run %s of flow %0d cut by a disable completing in cycle %0d: %0d kept, %0d dropped, %0d bytes unsent, %0d granted:%s",
+               now(), run.name, a_flows[k], run.cut_cycle, accepted, dropped, fl.unsent(), fl.granted,
+               run_text(run, run.cut_cycle));
+
+      // Enable again and take a doorbell at once
+      enable(a_flows[k]);
+      doorbell(a_flows[k], $urandom_range(3000, 1));
+    end
+
+    // Reads of the held flow's state set up inside a run. Reads of a ready
+    // flow inside a run are in cc_doorbell_runs_order.
+    $display("[%0d] reads inside runs", now());
+    for (int i = 0; i < 18; i++) begin
+      logic [11:0] regs[2] = '{REG_STATE_UNSENT, REG_STATE_SEQUENCE};
+      int which = i % 3;
+      int run_flows[3] = '{z_flow, b_flow, c_flow};
+      int n = 3 + i % 4;
+      int other_at = i % 2 ? $urandom_range(n - 1, 1) : -1;
+      string pattern = "";
+      frb_cc_tb_run run;
+      logic [11:0] addr = which == 2 ? flow_reg(z_flow, REG_FLOW_STATUS) : regs[which];
+      random_sink();
+      for (int j = 0; j < n; j++) begin
+        if (j == other_at) pattern = {pattern, "B"};
+        pattern = {pattern, "A"};
+      end
+      run = boundary_run($urandom_range(KINDS - 1), $urandom_range(POSITIONS - 1), n,
+                         $urandom_range(1));
+      interleave(run, pattern, 2000);
+      run.read_set = 1;
+      run.read_addr = addr;
+      run.action_index = 1 + i % 3;
+      run.action_offset = i % 2;
+      run.lead = $urandom_range(NEAR_LEAD, 1);
+      run.name = $sformatf("%s in %s with a read of %03h", run.name, pattern, addr);
+      settle(run);
+      overflow_read_case(run, run_flows);
+    end
+
+    // Runs near the top with other flows' doorbells in between
+    $display("[%0d] overflow runs mixed with other flows", now());
+    for (int i = 0; i < 10; i++) begin
+      string pattern = mixed_pattern(i % 8);
+      int run_flows[3] = '{z_flow, b_flow, c_flow};
+      int own = count_letter(pattern, "A");
+      frb_cc_tb_run run = boundary_run(i % KINDS, (i / KINDS) % POSITIONS, own, i % 2);
+      if (run.bytes.size() > own) begin
+        // A middle boundary needs three doorbells of the run flow
+        pattern = "AABAA";
+        own = 4;
+        run = boundary_run(i % KINDS, 1, own, i % 2);
+      end
+      interleave(run, pattern, 2000);
+      run.name = $sformatf("%s in %s", run.name, pattern);
+      run.lead = $urandom_range(NEAR_LEAD, 1);
+      random_sink();
+      settle(run);
+      overflow_case(run, run_flows, 0, 1, 64);
+      if (run.drops > 0) mixed_overflow++;
+      if (run.fit_after_drop) mixed_fit_after_drop++;
+    end
+
+    // A disable inside a run near the top
+    for (int i = 0; i < 3; i++) begin
+      int run_flows[3] = '{z_flow, b_flow, c_flow};
+      frb_cc_tb_run run = boundary_run(i, 0, 4, 1);
+      run.cut = 1;
+      run.action_index = 2;
+      run.action_offset = i - 1;
+      run.lead = $urandom_range(NEAR_LEAD, 1);
+      run.name = $sformatf("%s cut by a disable", run.name);
+      settle(run);
+      overflow_cut_case(run, run_flows);
+    end
+
+    // Summary, then the end of the test
+    sink.stall = 0;
+    idle_check("after the mixed runs", busy_flows);
+    for (int i = 0; i < MIXED_PATTERNS; i++) begin
+      $display("[%0d] pattern %s: %0d runs before the tick, %0d away from it", now(),
+               mixed_pattern(i), pattern_near[i], pattern_away[i]);
+      if (pattern_near[i] == 0) missing = 1;
+    end
+    $display("[%0d] cut runs: %0d planned, %0d cut between kept and dropped doorbells, %0d of them with a kept doorbell taken within %0d cycles of the disable",
+             now(), cut_planned, cut_mid, cut_held, DB_WINDOW);
+    $display("[%0d] reads inside runs: STATE_UNSENT %0d, STATE_SEQUENCE %0d, FLOW_STATUS %0d, %0d unsent reads between the run's first and last value, BUSY seen %0d times",
+             now(), read_inside[0], read_inside[1], read_inside[2], read_partial, busy_seen);
+    $display("[%0d] mixed overflow runs: %0d with drops, %0d with a fit after a drop", now(),
+             mixed_overflow, mixed_fit_after_drop);
+    $display("[%0d] %0d grants met a doorbell of their flow inside the window D", now(),
+             score.window_choices);
+    final_check();
+
+    expect_true(!missing, "an interleaving pattern was never taken before the tick");
+    expect_true(cut_mid > 0 && cut_held > 0, "no disable landed between kept and dropped doorbells of a run");
+    expect_true(read_inside[0] > 0 && read_inside[1] > 0 && read_inside[2] > 0,
+                "a state register was never read inside a run");
+    expect_true(busy_seen > 0, "no FLOW_STATUS read inside a run showed BUSY");
+    expect_true(mixed_overflow > 0 && mixed_fit_after_drop > 0,
+                "no mixed run dropped a doorbell for overflow and then took a smaller one");
+  endtask
+
+  // Judge a read of a held flow made inside a run. The unsent bytes must
+  // be those after some prefix of the doorbells taken before the read
+  // completed, and the sequence must not move.
+  task judge_read(frb_cc_tb_run run, int f);
+    logic [31:0] value = run.read_data;
+    logic [11:0] word = {run.read_addr[11:2], 2'b00};
+    int which = word == REG_STATE_UNSENT ? 0 : (word == REG_STATE_SEQUENCE ? 1 : 2);
+    bit in_run = run.read_setup >= run.taken[0] && run.read_setup <= run.taken[$];
+    if (in_run) read_inside[which]++;
+    if (which == 2) begin
+      expect_true(value[STATUS_ENABLED_BIT] && (value & ~32'h0000_0F03) == 0, $sformatf(
+                  "%s: FLOW_STATUS%0d reads %08h inside the run", run.name, f, value));
+      expect_true(value[STATUS_PATHS_UP_LSB+:PATHS] == 4'b0001, $sformatf(
+                  "%s: FLOW_STATUS%0d reads %08h, path 0 alone must be up", run.name, f, value));
+      if (in_run && value[STATUS_BUSY_BIT]) busy_seen++;
+    end else if (which == 1) begin
+      expect_true(longint'(value) == (score.flow[f].granted & TOP), $sformatf(
+                  "%s: STATE_SEQUENCE %0d inside the run, expected %0d", run.name, value,
+                  score.flow[f].granted));
+    end else begin
+      int taken_before = 0;
+      bit found = 0;
+      foreach (run.letter[i]) if (run.letter[i] == 0 && run.taken[i] < run.read_complete) taken_before++;
+      for (int j = 0; j <= taken_before; j++) if (longint'(value) == run.prefix[j]) found = 1;
+      expect_true(found, $sformatf("%s: STATE_UNSENT %0d in cycles %0d to %0d is no prefix of the run",
+                                   run.name, value, run.read_setup, run.read_complete));
+      if (longint'(value) != run.prefix[0] && longint'(value) != run.prefix[$]) read_partial++;
+    end
+    $display("[%0d] %s of flow %0d set up in %0d, completed in %0d, reads %08h%s:%s", now(),
+             run.name, f, run.read_setup, run.read_complete, value, text_if(in_run, ", inside the run"),
+             run_text(run, run.read_setup));
+  endtask
+
+  // Enable a flow at one rate unit and let it make its first grant, after
+  // which it is held
+  task hold_flow(int f);
+    frb_cc_tb_flow fl = score.flow[f];
+    longint start = now();
+    configure(f, 1, 1, 64, 1);
+    enable(f);
+    fl.frozen = 1;
+    doorbell(f, 64);
+    while (fl.grants < 1 && now() - start < 2000) cycles(1);
+    expect_true(fl.grants == 1, $sformatf("flow %0d made no first grant", f));
+  endtask
+
+  // A held flow near its top, read inside its run
+  task overflow_read_case(frb_cc_tb_run run, int flows[3]);
+    int f = flows[0];
+    logic [31:0] data;
+    frb_cc_tb_flow fl = score.flow[f];
+    longint first;
+    hold_flow(f);
+    if (run.start > 0) doorbell(f, run.start);
+    wait_streams_idle();
+    cycles(40);
+    read_state(f, 0, REG_STATE_UNSENT, data);
+    expect_true(longint'(data) == run.start, $sformatf("%s: STATE_UNSENT %0d before the run, expected %0d",
+                                                       run.name, data, run.start));
+    first = place_run(run, f, 1, run.lead);
+    perform_run(run, flows, first);
+    judge_read(run, f);
+    cycles(100);
+    read_state(f, 0, REG_STATE_UNSENT, data);
+    expect_true(longint'(data) == run.final_unsent && fl.unsent() == run.final_unsent, $sformatf(
+                "%s: STATE_UNSENT %0d after the run, scoreboard %0d, planned %0d", run.name, data,
+                fl.unsent(), run.final_unsent));
+    expect_true(fl.grants == 1, $sformatf("%s: flow %0d made %0d grants, expected one", run.name, f,
+                                          fl.grants));
+    disable_flow(f);
+    wait_not_busy(f, 20000);
+  endtask
+
+  // A held flow near its top, disabled inside its run
+  task overflow_cut_case(frb_cc_tb_run run, int flows[3]);
+    int f = flows[0];
+    logic [31:0] data;
+    frb_cc_tb_flow fl = score.flow[f];
+    longint first;
+    longint drops_before;
+    hold_flow(f);
+    if (run.start > 0) doorbell(f, run.start);
+    wait_streams_idle();
+    cycles(80);
+    write_expect(REG_IRQ_STATUS, 32'h7, 0, "clear IRQ_STATUS");
+    drops_before = score.count_doorbell_drops;
+    first = place_run(run, f, 1, run.lead);
+    perform_run(run, flows, first);
+    settle(run);
+    cycles(QUEUE_DRAIN);
+    wait_not_busy(f, 20000);
+    cycles(100);
+    read_value(REG_CNT_DOORBELL_DROPS, data);
+    expect_true(longint'(data) == score.count_doorbell_drops &&
+                score.count_doorbell_drops - drops_before == run.drops, $sformatf(
+                "%s: CNT_DOORBELL_DROPS %0d, scoreboard %0d, %0d drops expected", run.name, data,
+                score.count_doorbell_drops, run.drops));
+    read_expect(REG_IRQ_STATUS, 32'(run.drops > 0), '1, {run.name, ": IRQ_STATUS"});
+    read_state(f, 0, REG_STATE_UNSENT, data);
+    expect_true(longint'(data) == run.final_unsent && fl.unsent() == run.final_unsent, $sformatf(
+                "%s: STATE_UNSENT %0d after the disable, scoreboard %0d, expected %0d", run.name, data,
+                fl.unsent(), run.final_unsent));
+    foreach (run.fate[i])
+      expect_true(run.taken_fate[i] == run.fate[i], $sformatf(
+                  "%s: scoreboard gave doorbell %0d fate %0d, expected %0d", run.name, i,
+                  run.taken_fate[i], run.fate[i]));
+    $display("[%0d] %s on flow %0d, disable completing in cycle %0d: start %0d, final %0d, %0d drops:%s",
+             now(), run.name, f, run.cut_cycle, run.start, run.final_unsent, run.drops,
+             run_text(run, run.cut_cycle));
+  endtask
+
+  // ------------------------------------------------------------------
+  // cc_doorbell_runs_random
+  // ------------------------------------------------------------------
+
+  // Bytes of the held flow, some of them aimed at its top
+  function longint held_bytes();
+    longint room = TOP - held_plan;
+    longint b;
+    case ($urandom_range(9))
+      0, 1, 2: b = longint'($urandom_range(5000, 1));
+      3: b = max2(room, 1);
+      4: b = min2(room + 1, TOP);
+      5, 6: b = longint'($urandom_range(32'hFFFF_FFFF, 32'h8000_0000));
+      7: b = max2(room - longint'($urandom_range(3000)), 1);
+      default: b = longint'($urandom_range(1 << 20, 1));
+    endcase
+    if (held_plan + b <= TOP) held_plan += b;
+    return b;
+  endfunction
+
+  // Enable the held flow at RATE_MIN, which leaves it in debt for millions
+  // of cycles after its first grant, and give it a backlog near the top
+  task start_held(int f);
+    frb_cc_tb_flow fl = score.flow[f];
+    longint start = now();
+    configure(f, 1, 1, MSS_MAX, score.get(REG_RATE_MIN));
+    enable(f);
+    fl.frozen = 1;
+    doorbell(f, MSS_MAX);
+    while (fl.grants < 1 && now() - start < 20000) cycles(1);
+    expect_true(fl.grants == 1, $sformatf("held flow %0d made no first grant", f));
+    held_plan = TOP - longint'($urandom_range(3000000, 10000));
+    doorbell(f, held_plan);
+    while (!db.idle()) cycles(1);
+    $display("[%0d] held flow %0d at %0d units a cycle, %0d bytes unsent", now(), f,
+             score.get(REG_RATE_MIN), held_plan);
+  endtask
+
+  // Disable the held flow once its queue has drained and check its bytes
+  task stop_held();
+    logic [31:0] data;
+    frb_cc_tb_flow fl = score.flow[held_flow];
+    wait_until(burst_end[held_flow] + QUEUE_DRAIN);
+    disable_flow(held_flow);
+    $display("[%0d] held flow %0d disabled in cycle %0d", now(), held_flow,
+             score.flow[held_flow].disable_cycle);
+    wait_not_busy(held_flow, 20000);
+    read_state(held_flow, 0, REG_STATE_UNSENT, data);
+    expect_true(longint'(data) == fl.unsent() && fl.unsent() == held_plan, $sformatf(
+                "held flow %0d: STATE_UNSENT %0d, scoreboard %0d, planned %0d", held_flow, data,
+                fl.unsent(), held_plan));
+    expect_true(fl.grants == 1, $sformatf("held flow %0d made %0d grants, expected one", held_flow,
+                                          fl.grants));
+  endtask
+
+  // A flow for the next burst: the one with the nearest tick when the
+  // burst goes before a tick, any other time at random
+  function int pick_burst_flow(bit by_tick, int length);
+    int candidates[$];
+    int best = -1;
+    longint best_tick = 0;
+    foreach (active[i]) begin
+      int f = active[i];
+      if (score.flow[f].enabled && !toggling[f] && !reading[f] &&
+          cap(f) + score.flow[f].mss - score.flow[f].unsent() >= length)
+        candidates.push_back(f);
+    end
+    if (held_flow >= 0 && score.flow[held_flow].enabled && score.flow[held_flow].grants == 1 &&
+        !reading[held_flow] &&
+        (candidates.size() == 0 || $urandom_range(4) == 0))
+      candidates.push_back(held_flow);
+    if (candidates.size() == 0) return -1;
+    if (!by_tick) return candidates[$urandom_range(candidates.size() - 1)];
+    foreach (candidates[i]) begin
+      longint tick = score.next_tick(candidates[i], now() + 3 * LENGTH_MAX + 20);
+      if (best < 0 || tick < best_tick) begin
+        best = candidates[i];
+        best_tick = tick;
+      end
+    end
+    return best;
+  endfunction
+
+  task burst_process();
+    while (!background_stop) begin
+      int length = $urandom_range(LENGTH_MAX, 2);
+      bit by_tick = $urandom_range(99) < 35;
+      int f;
+      int run_flows[3];
+      longint first;
+      longint tick;
+      frb_cc_tb_run run = new();
+      int kept = 0;
+      int cut = 0;
+      cycles($urandom_range(40, 1));
+      if (background_stop) break;
+      f = pick_burst_flow(by_tick, length);
+      if (f < 0) continue;
+      run_flows = '{f, f, f};
+
+      // Bytes within the flow's cap, or aimed at the held flow's top
+      if (f == held_flow) begin
+        run.start = held_plan;
+        for (int i = 0; i < length; i++) add_doorbell(run, 0, held_bytes(), random_gap());
+      end else begin
+        frb_cc_tb_flow fl = score.flow[f];
+        longint share_bytes = (cap(f) + fl.mss - fl.unsent()) / length;
+        for (int i = 0; i < length; i++) begin
+          longint b;
+          case ($urandom_range(9))
+            0: b = $urandom_range(10, 1);
+            1, 2: b = $urandom_range(60000, 1);
+            default: b = $urandom_range(3 * fl.mss, 1);
+          endcase
+          add_doorbell(run, 0, max2(1, min2(b, share_bytes)), random_gap());
+        end
+      end
+      run.name = $sformatf("burst of %0d on flow %0d", length, f);
+
+      // Place the burst a few cycles before the flow's tick, or at once
+      if (by_tick) begin
+        tick = score.next_tick(f, now() + 3 * LENGTH_MAX + 20);
+        first = tick - $urandom_range(NEAR_LEAD, 1);
+      end else first = now() + 1;
+      burst_flow = f;
+      burst_first = first;
+      burst_last = planned_cycle(run, first, length - 1);
+      perform_run(run, run_flows, first);
+      burst_flow = -1;
+      burst_end[f] = run.taken[length - 1];
+
+      // Classify the burst as taken
+      burst_doorbells += length;
+      bursts++;
+      burst_lengths[length]++;
+      tick = tick_lead(f, run.taken[0]);
+      if (tick >= 1 && tick <= NEAR_LEAD) burst_near++;
+      if (run.stalled) burst_stalled++;
+      foreach (run.taken_fate[i]) begin
+        if (run.taken_fate[i] == 0) kept++;
+        if (run.taken_fate[i] == 1) cut++;
+      end
+      if (kept > 0 && cut > 0) burst_cut++;
+      if (f == held_flow) begin
+        settle(run);
+        held_bursts++;
+        if (run.drops > 0) held_overflow++;
+        if (run.fit_after_drop) held_fit_after_drop++;
+        if (run.reached_top) held_top++;
+        foreach (run.fate[i])
+          expect_true(run.taken_fate[i] == run.fate[i], $sformatf(
+                      "held flow %0d: scoreboard gave doorbell %0d of a burst fate %0d, planned %0d", f,
+                      i, run.taken_fate[i], run.fate[i]));
+        expect_true(score.flow[f].grants == 1, $sformatf(
+                    "held flow %0d made another grant, so its overflow is not judged", f));
+        $display("[%0d] held flow %0d: burst from %0d unsent to %0d, %0d drops, first taken %0d cycles before its tick:%s",
+                 now(), f, run.start, run.final_unsent, run.drops, tick, run_text(run, run.taken[0]));
+        if (held_plan == TOP && $urandom_range(1)) begin
+          stop_held();
+          start_held(f);
+        end
+      end
+      if (burst_doorbells / 500 != (burst_doorbells - length) / 500)
+        $display("[%0d] %0d doorbells in %0d bursts, %0d before a tick, %0d with db_tready low, %0d cut by a disable, %0d on the held flow (%0d with overflow drops)",
+                 now(), burst_doorbells, bursts, burst_near, burst_stalled, burst_cut, held_bursts,
+                 held_overflow);
+    end
+    background_running--;
+  endtask
+
+  // Disable a flow and enable it again, the disable aimed inside a burst
+  // of the flow when one is on its way
+  task toggle_flow(int f, longint at);
+    toggling[f] = 1;
+    if (at > now() + 1) wait_until(at - 1);
+    if (score.flow[f].enabled) begin
+      disable_flow(f);
+      cycles($urandom_range(300, QUEUE_DRAIN));
+      wait_not_busy(f, 20000);
+      if ($urandom_range(1)) random_flow(f);
+      else enable(f);
+    end
+    toggling[f] = 0;
+  endtask
+
+  // Reads, interrupt clears, parameter writes, refused writes, and
+  // disables and enables
+  task control_process();
+    while (!background_stop) begin
+      int f = pick_active();
+      logic [31:0] data;
+      cycles($urandom_range(400, 40));
+      if (background_stop) break;
+      case ($urandom_range(9))
+        0, 1: begin
+          int g = held_flow >= 0 && $urandom_range(3) == 0 ? held_flow : f;
+          if (burst_flow != g && now() > burst_end[g] + QUEUE_DRAIN) begin
+            reading[g] = 1;
+            if ($urandom_range(1))
+              read_state(g, $urandom_range(3), REG_STATE_UNSENT + 12'(4 * $urandom_range(7)), data);
+            else flow_status(g, data);
+            reading[g] = 0;
+          end
+        end
+        2: begin
+          read_value(REG_IRQ_STATUS, data);
+          write_expect(REG_IRQ_STATUS, data & 32'($urandom_range(7)), 0, "IRQ_STATUS clear");
+        end
+        3: for (int i = 0; i < 10; i++) read_value(REG_CNT_DOORBELLS + 12'(4 * i), data);
+        4: begin
+          write_expect(REG_RATE_AI, $urandom_range('h4000), 0, "RATE_AI in traffic");
+          write_expect(REG_RATE_HAI, $urandom_range('h10000), 0, "RATE_HAI in traffic");
+          write_expect(REG_ALPHA_SHIFT, $urandom_range(10, 1), 0, "ALPHA_SHIFT in traffic");
+          write_expect(REG_RECOVERY_STEPS, $urandom_range(14, 1), 0, "RECOVERY_STEPS in traffic");
+          write_expect(REG_HOLD_TICKS, $urandom_range(4, 1), 0, "HOLD_TICKS in traffic");
+        end
+        5: begin
+          if (score.flow[f].enabled && !toggling[f]) begin
+            write_expect(flow_reg(f, REG_FLOW_CONFIG), config_word(1, 0, 64), 1,
+                         "FLOW_CONFIG of an enabled flow");
+            refused_writes++;
+          end
+          write_expect(REG_PERIOD, 12, 1, "PERIOD with flows enabled");
+          refused_writes++;
+        end
+        6: begin
+          int target = burst_flow;
+          if (target >= 0 && target != held_flow && !toggling[target] && burst_last > now() + 2) begin
+            aimed_disables++;
+            toggle_flow(target, $urandom_range(32'(burst_last), 32'(max2(now() + 2, burst_first + 1))));
+          end else if (!toggling[f]) begin
+            other_disables++;
+            toggle_flow(f, now());
+          end
+        end
+        default: ;
+      endcase
+    end
+    background_running--;
+  endtask
+
+  task test_runs_random();
+    int rounds = 2;
+    int target = 1800;
+    bit missing = 0;
+    db.gap_percent = 0;
+    fb.gap_percent = 30;
+    unsent_cap = 150000;
+    for (int round = 0; round < rounds; round++) begin
+      int count = $urandom_range(8, 4);
+      int ids[$];
+      int start_doorbells = burst_doorbells;
+      for (int f = 0; f < FLOWS; f++) ids.push_back(f);
+      ids.shuffle();
+      active.delete();
+      random_parameters();
+      set_param(REG_RATE_MIN, $urandom_range(16, 1));
+      $display("[%0d] round %0d with %0d flows and a held flow, PERIOD %0d, RATE_MIN %0d", now(), round,
+               count, score.get(REG_PERIOD), score.get(REG_RATE_MIN));
+      for (int i = 0; i < count; i++) begin
+        active.push_back(ids[i]);
+        random_flow(ids[i]);
+      end
+      held_flow = ids[count];
+      start_held(held_flow);
+
+      // Bursts with feedback, backpressure, reads and disables beside them
+      background_stop = 0;
+      background_running = 4;
+      fork
+        burst_process();
+        feedback_process();
+        sink_process();
+        control_process();
+      join_none
+      while (burst_doorbells - start_doorbells < target) cycles(100);
+      stop_background();
+
+      // Drain and check
+      stop_held();
+      drain_round();
+      foreach (active[i]) if (score.flow[active[i]].enabled) disable_flow(active[i]);
+      foreach (active[i]) wait_not_busy(active[i], 20000);
+      begin
+        int round_flows[$] = active;
+        round_flows.push_back(held_flow);
+        idle_check($sformatf("round %0d", round), round_flows);
+      end
+      held_flow = -1;
+    end
+
+    for (int n = 2; n <= LENGTH_MAX; n++) begin
+      $display("[%0d] bursts of %0d: %0d", now(), n, burst_lengths[n]);
+      if (burst_lengths[n] == 0) missing = 1;
+    end
+    $display("[%0d] bursts: %0d doorbells, %0d bursts before a tick, %0d with db_tready low, %0d cut by a disable (%0d disables aimed inside a burst, %0d others)",
+             now(), burst_doorbells, burst_near, burst_stalled, burst_cut, aimed_disables,
+             other_disables);
+    $display("[%0d] held flow: %0d bursts, %0d with overflow drops, %0d with a fit after a drop, %0d reaching the top",
+             now(), held_bursts, held_overflow, held_fit_after_drop, held_top);
+    final_check();
+
+    expect_true(!missing, "a burst length from 2 to 8 was never taken");
+    expect_true(burst_near > 0 && burst_stalled > 0, "no burst was taken before a tick or filled the doorbell queue");
+    expect_true(burst_cut > 0, "no disable landed inside a burst");
+    expect_true(held_overflow > 0 && held_fit_after_drop > 0 && held_top > 0,
+                "the held flow never dropped a doorbell, took a smaller one after it and reached the top");
+    expect_true(burst_doorbells >= rounds * target, $sformatf("%0d doorbells in bursts", burst_doorbells));
+  endtask
+
+  // ------------------------------------------------------------------
+  // cc_doorbell_runs_busy
+  // ------------------------------------------------------------------
+
+  // A held flow takes a run of 1 to 8 doorbells one cycle apart, away from
+  // its tick or 3 cycles before it, and is disabled in the cycle its last
+  // doorbell is due or right after that doorbell is taken. FLOW_STATUS is
+  // then polled until BUSY falls. No read set up more than 32 cycles after
+  // both the disable and the window D after the last doorbell accepted may
+  // show BUSY, which is also the bound of the model.
+  task test_runs_busy();
+    int f = 12;
+    int run_flows[3] = '{12, 12, 12};
+    longint worst[2][2][LENGTH_MAX + 1];
+    bit over[2][2][LENGTH_MAX + 1];
+    int judged = 0;
+    int planned = 2 * 2 * LENGTH_MAX;
+    int failed = 0;
+    set_param(REG_PERIOD, 10);
+    set_param(REG_RATE_MIN, 1);
+    configure(f, 1, 1, 64, 1);
+
+    for (int placement = 0; placement < 2; placement++)
+      for (int after = 0; after < 2; after++)
+        for (int n = 1; n <= LENGTH_MAX; n++) begin
+          frb_cc_tb_run run = new();
+          frb_cc_tb_flow fl = score.flow[f];
+          logic [31:0] status;
+          bit slverr, done;
+          longint setup, first, bound, disabled;
+          longint last_kept = -1;
+          longint last_busy = -1;
+          longint start = now();
+
+          // Hold the flow after its first grant
+          enable(f);
+          fl.frozen = 1;
+          doorbell(f, 64);
+          while (fl.grants < 1 && now() - start < 2000) cycles(1);
+          expect_true(fl.grants == 1, $sformatf("flow %0d made no first grant", f));
+          cycles(20);
+
+          // Take the run and disable the flow
+          for (int i = 0; i < n; i++) add_doorbell(run, 0, 1000 + i, 1);
+          run.name = $sformatf("run of %0d", n);
+          if (!after) begin
+            run.cut = 1;
+            run.action_index = n - 1;
+            run.action_offset = 0;
+          end
+          if (placement == 1) first = score.next_tick(f, now() + 40) - 3;
+          else first = quiet_start(now() + 10, n + 80);
+          perform_run(run, run_flows, first);
+          if (after) begin
+            disable_flow(f);
+            run.cut_cycle = fl.disable_cycle;
+          end
+          disabled = run.cut_cycle;
+          foreach (run.taken[i]) if (run.taken_fate[i] == 0) last_kept = run.taken[i];
+          bound = max2(disabled, last_kept + DB_WINDOW) + 32;
+
+          // Poll BUSY until it falls
+          do begin
+            apb.transfer(0, flow_reg(f, REG_FLOW_STATUS), '0, 4'h0, status, slverr, done, setup);
+            if (status[STATUS_BUSY_BIT]) last_busy = setup;
+          end while (status[STATUS_BUSY_BIT] && now() < disabled + 2000);
+          expect_true(!status[STATUS_BUSY_BIT], $sformatf("%s: flow %0d still BUSY 2000 cycles after its disable",
+                                                          run.name, f));
+          judged++;
+          worst[placement][after][n] = last_busy < 0 ? -1 : last_busy - disabled;
+          over[placement][after][n] = last_busy > bound;
+          if (last_busy > bound) failed++;
+          $display("[%0d] %s %s: disable in cycle %0d, %0d cycles after the last doorbell accepted, last BUSY read set up %0d cycles after the disable (bound %0d)%s:%s",
+                   now(), run.name, text_if(placement == 1, "before the tick", "away from the tick"),
+                   disabled, disabled - last_kept, worst[placement][after][n], bound - disabled,
+                   text_if(last_busy > bound, ", over"), run_text(run, run.taken[0]));
+        end
+
+    for (int placement = 0; placement < 2; placement++)
+      for (int after = 0; after < 2; after++)
+        for (int n = 1; n <= LENGTH_MAX; n++)
+          $display("[%0d] run of %0d %s, disabled %s: last BUSY read set up %0d cycles after the disable%s",
+                   now(), n, text_if(placement == 1, "before the tick", "away from the tick"),
+                   text_if(after == 1, "after the last doorbell", "with the last doorbell due"),
+                   worst[placement][after][n], text_if(over[placement][after][n], ", over the bound"));
+    final_check();
+
+    expect_true(judged == planned, $sformatf("%0d of %0d runs judged", judged, planned));
+    expect_true(failed == 0, $sformatf(
+                "BUSY read set up later than 32 cycles after the disable and the window D after the last doorbell in %0d of %0d runs",
+                failed, judged));
+  endtask
+
+  // ------------------------------------------------------------------
+  // cc_doorbell_runs_order
+  // ------------------------------------------------------------------
+
+  // A ready flow with full buckets takes two doorbells a few cycles apart,
+  // away from its tick and just before it, with a read of its unsent bytes
+  // set up from one cycle before the first doorbell to four after it, or
+  // with no read. The first doorbell is 100 bytes or, in the large pairs,
+  // more than MSS. The state that the read returns and the grants' LENGTH
+  // must show the second doorbell applied before every grant with a TIME
+  // of its take plus 8 or later. The model checks both, so each case is
+  // judged by the mismatches that it adds.
+  task test_runs_order();
+    int f = 7;
+    int run_flows[3] = '{7, 7, 7};
+    int offsets[7] = '{-99, -1, 0, 1, 2, 3, 4};
+    int mismatched[2][2][GAP_MAX + 1];
+    int cases = 0;
+    int planned = 2 * 2 * GAP_MAX * 7;
+    int failed_cases = 0;
+    set_param(REG_PERIOD, 12);
+    start_flow(f, 1, 1, 1500, 'hFFFFF);
+    write_expect(REG_STATE_SELECT, 32'(f), 0, "STATE_SELECT");
+    foreach (mismatched[i, j, k]) mismatched[i][j][k] = 0;
+
+    for (int placement = 0; placement < 2; placement++)
+      for (int big = 0; big < 2; big++)
+        for (int gap = 1; gap <= GAP_MAX; gap++)
+          foreach (offsets[k]) begin
+            frb_cc_tb_run run = new();
+            frb_cc_tb_flow fl = score.flow[f];
+            longint first;
+            longint grants = fl.grants;
+            longint first_time = -1;
+            int errors_before;
+            bit mismatch;
+            cycles(300);
+            errors_before = frb_cc_model_errors() + score.errors;
+            add_doorbell(run, 0, big ? 2129 : 100, 0);
+            add_doorbell(run, 0, big ? 1323 : 100, gap);
+            run.name = $sformatf("%s pair %0d apart", text_if(big, "large", "small"), gap);
+            if (offsets[k] > -99) begin
+              run.read_set = 1;
+              run.read_addr = REG_STATE_UNSENT;
+              run.action_index = 0;
+              run.action_offset = offsets[k];
+            end
+            if (placement == 1) first = score.next_tick(f, now() + 40) - 1 - gap;
+            else first = quiet_start(now() + 10, 60);
+            perform_run(run, run_flows, first);
+            while ((fl.unsent() > 0 || vif.gr_tvalid === 1'b1) && now() < first + 2000) cycles(1);
+            if (fl.grants > grants) first_time = fl.recent_times[fl.recent_times.size() - (fl.grants - grants)];
+
+            // Let the model reach the grants and the read
+            cycles(300);
+            mismatch = frb_cc_model_errors() + score.errors != errors_before;
+            cases++;
+            if (mismatch) begin
+              failed_cases++;
+              mismatched[placement][big][gap]++;
+            end
+            $display("[%0d] %s %s, %s: doorbells taken in %0d and %0d, %0d grants, the first at TIME %0d (second doorbell plus %0d)%s%s",
+                     now(), run.name, text_if(placement == 1, "before the tick", "away from the tick"),
+                     run.read_set ? $sformatf("read set up at %0d", offsets[k]) : "no read",
+                     run.taken[0], run.taken[1], fl.grants - grants, first_time,
+                     first_time - run.taken[1],
+                     run.read_set ? $sformatf(", read in cycles %0d to %0d returned %0d",
+                                              run.read_setup, run.read_complete, run.read_data) : "",
+                     text_if(mismatch, ", mismatch"));
+          end
+
+    for (int placement = 0; placement < 2; placement++)
+      for (int big = 0; big < 2; big++)
+        for (int gap = 1; gap <= GAP_MAX; gap++)
+          $display("[%0d] %s pairs %0d apart %s: %0d of 7 cases with a mismatch", now(),
+                   text_if(big, "large", "small"), gap,
+                   text_if(placement == 1, "before the tick", "away from the tick"),
+                   mismatched[placement][big][gap]);
+    $display("[%0d] order: %0d of %0d cases with a mismatch", now(), failed_cases, cases);
+    final_check();
+
+    expect_true(cases == planned, $sformatf("%0d of %0d cases run", cases, planned));
+    expect_true(failed_cases == 0, $sformatf("%0d of %0d cases with a mismatch", failed_cases, cases));
+  endtask
+
+  task run(string name);
+    case (name)
+      "cc_doorbell_runs_overflow", "cc_doorbell_runs_mixed", "cc_doorbell_runs_random",
+          "cc_doorbell_runs_busy", "cc_doorbell_runs_order": begin
+        test_name = name;
+        start_up();
+        $display("[%0d] %s starts", now(), name);
+        if (name == "cc_doorbell_runs_overflow") test_runs_overflow();
+        else if (name == "cc_doorbell_runs_mixed") test_runs_mixed();
+        else if (name == "cc_doorbell_runs_busy") test_runs_busy();
+        else if (name == "cc_doorbell_runs_order") test_runs_order();
+        else begin
+          min_checks = 2000;
+          test_runs_random();
+        end
+      end
+      default: super.run(name);
+    endcase
+  endtask
+endclass
