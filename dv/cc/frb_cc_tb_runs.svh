@@ -274,6 +274,17 @@ class frb_cc_tb_runs extends frb_cc_tb_mutant;
         run.start = (longint'(1) << 32) - (longint'(1) << 20);
         run.bytes = '{longint'(1) << 19, longint'(1) << 19, longint'(1) << 19};
       end
+
+      // Sums with the backlog that wrap 34 bits
+      9: begin
+        run.start = half;
+        run.bytes = '{3 * quarter + quarter / 2, 3 * quarter + quarter / 2, 3 * quarter + quarter / 2,
+                      3 * quarter + quarter / 2};
+      end
+      10: begin
+        run.start = TOP - 3;
+        run.bytes = '{TOP, TOP, TOP, TOP};
+      end
       default: begin
         run.start = TOP - 1;
         run.bytes = '{1, 1, 1, 1};
@@ -606,7 +617,7 @@ class frb_cc_tb_runs extends frb_cc_tb_mutant;
 
     // Narrow sums and mixed drops, then random runs near, away from and
     // just after the tick
-    special_planned = 10;
+    special_planned = 12;
     for (int i = 0; i < special_planned; i++) begin
       frb_cc_tb_run run = special_run(i);
       run.lead = 1 + i % NEAR_LEAD;
