@@ -687,6 +687,18 @@ checker of ``rtl/cc/chk``.
    * - ``c_doorbell_queue_full``
      - The doorbell queue is full and ``db_tready`` is low
      - ``cc_queues``, ``cc_errors``, ``cc_paths_mss``, ``cc_random_*``
+   * - ``c_run_absorbed``
+     - A pass applies three doorbells of its flow queued behind the head
+       together with the head
+     - ``cc_latency_runs``, ``cc_doorbell_runs_*``
+   * - ``c_run_left_queued``
+     - A run behind the head would take the unsent bytes past 2^32 - 1 and
+       stays queued for passes of its own
+     - ``cc_doorbell_runs_overflow``, ``cc_doorbell_runs_random_*``
+   * - ``c_run_settles``
+     - A pass that was not settled at issue applies a run that was every
+       doorbell behind the head and becomes settled
+     - ``cc_latency_runs``, ``cc_latency_pair``
    * - ``c_disable_with_grants_queued``
      - A flow is disabled while grants of it wait in the grant FIFO
      - ``cc_disable_queued``, ``cc_random_*``
