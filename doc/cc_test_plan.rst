@@ -380,6 +380,22 @@ Tests
        against 24 cycles, and the test prints the worst by n and K with its
        s and d. It fails if a planned run was not judged, and runs with
        ``+max_cycles=14000000``
+   * - ``cc_latency_behind_pass``
+     - One flow alone at ``PERIOD`` 12, MSS 256 to 2,000 and its tokens at
+       ``BURST``, at K = 1 to 4 in fixed-rate and DCQCN mode, takes a
+       doorbell while a pass of its own flow is in flight near its tick.
+       The pass comes from a first doorbell taken d cycles before the tick,
+       for every d from 16 down to 6, followed by a second g = 1 to 6 cycles
+       later, or from a read of ``STATE_UNSENT`` or ``FLOW_STATUS`` set up d
+       cycles before the tick, with a doorbell taken c = -1 to 4 cycles
+       after the setup. Doorbells are 1 to 64 bytes, so every grant takes
+       all unsent bytes. Each doorbell's latency runs from its own handshake
+       to the first grant on ``gr_tvalid`` that carries its first byte,
+       which for the second doorbell of a pair is found by ``SEQUENCE``.
+       One sample a period gives 1,584 samples, each judged against 24
+       cycles, and the test prints the worst by K, mode and kind with its
+       g or c and d. It fails if a planned sample was not judged, and runs
+       with ``+max_cycles=8000000``
    * - ``cc_doorbell_runs_overflow``
      - Runs of 2 to 9 doorbells of one held flow, 1 to 3 cycles apart and
        most of them 1 to 7 cycles before its tick, bring its unsent bytes
@@ -498,7 +514,8 @@ Performance
    * - Doorbell taken to its first grant on ``gr_tvalid``, engine idle,
        tokens available, at every offset from the flow's own tick
      - at most 24 cycles
-     - ``cc_latency``, ``cc_latency_pair``, ``cc_latency_runs``
+     - ``cc_latency``, ``cc_latency_pair``, ``cc_latency_runs``,
+       ``cc_latency_behind_pass``
 
 ``cc_perf_many`` counts the grants whose ``TIME`` lies in a window of 8,000
 cycles and requires every flow to hold unsent bytes at its end.
@@ -543,7 +560,7 @@ their stimulus differs where a test draws it.
      - Make target
    * - Grant rate, sixteen flows (``cc_perf_many``)
      - 0.5 a cycle
-     - 0.922 a cycle (7,374 grants in 8,000 cycles) in both
+     - 0.922 a cycle (7,379 grants in 8,000 cycles) in both
      - ``make test``
    * - Grant rate, one flow (``cc_perf_one``)
      - one every 8 cycles
@@ -552,11 +569,11 @@ their stimulus differs where a test draws it.
      - ``make test``
    * - Pacing, share of Rc x I x 2^-12 (``cc_perf_pacing``)
      - at least 0.99
-     - lowest path 1.0003 in both
+     - lowest path 1.0000 (simulator) and 1.0003 (Verilator)
      - ``make test``
    * - Pacing bound (``cc_perf_pacing``)
      - never reached
-     - least room 95 bytes (simulator) and 122 bytes (Verilator)
+     - least room 95 bytes (simulator) and 116 bytes (Verilator)
      - ``make test``
    * - Grant latency (``cc_latency``)
      - at most 24 cycles
@@ -569,11 +586,21 @@ their stimulus differs where a test draws it.
      - ``make test``
    * - Grant latency, two doorbells of one flow (``cc_latency_pair``)
      - at most 24 cycles
-     - Fails in both, with the same figures. At every gap the latency is
-       6 cycles for d from 40 down to 8 and 18 + K + d cycles for d from 7
-       down to -2, so the worst is 26 cycles at K = 1 and 29 cycles at
-       K = 4, both at d = 7. It is above the limit for d from 7 down to
-       7 - K, at 2 offsets of each gap at K = 1 and 5 at K = 4
+     - 22 cycles in both, at K = 4 and d = 7 for every gap (19 cycles at
+       K = 1), over 342 pairs
+     - ``make test``
+   * - Grant latency, runs of doorbells of one flow (``cc_latency_runs``)
+     - at most 24 cycles
+     - 22 cycles in both, at K = 4 and d = 7 for every count and gap (19,
+       20 and 21 cycles at K = 1 to 3), over 8,064 runs. Beside a disabled
+       flow's age refresh 10 cycles at most
+     - ``make test``
+   * - Grant latency, a doorbell behind a pass of its own flow
+       (``cc_latency_behind_pass``)
+     - at most 24 cycles
+     - Fails in both, with the same figures: K + 24 cycles for the second
+       doorbell of a pair, K + 25 behind a register read, so 28 and 29
+       cycles at K = 4 (see Known issues)
      - ``make test``
 
 Cover points
@@ -788,3 +815,19 @@ Known issues
   held when its first doorbell is taken 1 to 7 cycles before its flow's
   tick, which ``cc_latency`` shows to delay a doorbell past the tick, or
   when ``db_tready`` falls while it is presented.
+* ``cc_latency_behind_pass`` fails in the simulator and in Verilator with
+  the same figures (``make test``), and is listed in
+  ``dv/known_failures.txt``. A doorbell taken while a pass of its own flow
+  is in flight waits for the tick's refresh pass when that pass started 14
+  or fewer cycles before the tick, from an earlier doorbell whose grant
+  took all its bytes or from a read of ``STATE_UNSENT`` or ``FLOW_STATUS``.
+  A doorbell taken e cycles before the tick then waits K + 11 + e cycles,
+  as ``cc_latency`` measures for a doorbell taken 7 or fewer cycles before
+  the tick, which is above 24 for e above 13 - K. The worst is K + 24
+  cycles for the second doorbell of a pair taken 14 and 13 cycles before
+  the tick, and K + 25 for a doorbell taken in the setup cycle of a read
+  set up 14 cycles before the tick, so 28 and 29 cycles at K = 4. At K = 4
+  the latency is above 24 for 10 of the 66 pairs and for 15 of the 66
+  doorbells behind each kind of read, and at K = 1 for 1 and 3. The first
+  doorbell of a pair stays within K + 18 cycles, and a pass that starts 15
+  or 16 cycles before the tick leaves the later doorbell 6 to 13 cycles.

@@ -80,6 +80,36 @@ class frb_cc_tb_tests extends frb_cc_tb_corner;
   int age_flow[AGE_BLOCKS][AGE_COMBOS];
   int age_latencies[AGE_BLOCKS][AGE_COMBOS][$];
 
+  // Doorbells behind a pass of their own flow: offsets d of the pass's
+  // first event from the tick, gaps g of a pair, lags c from a read's setup
+  // to its doorbell, kinds of sample (each doorbell of a pair, the doorbell
+  // after a STATE_UNSENT or a FLOW_STATUS read), blocks of K and mode, and
+  // tries at one combination. The lags start one cycle before the setup,
+  // because the ports do not show when the engine takes a read.
+  localparam int BEHIND_HIGH = 16;
+  localparam int BEHIND_LOW = 6;
+  localparam int BEHIND_OFFSETS = BEHIND_HIGH - BEHIND_LOW + 1;
+  localparam int BEHIND_GAPS = 6;
+  localparam int BEHIND_LAG_LOW = -1;
+  localparam int BEHIND_LAGS = 6;
+  localparam int BEHIND_STEPS = BEHIND_GAPS > BEHIND_LAGS ? BEHIND_GAPS : BEHIND_LAGS;
+  localparam int BEHIND_KINDS = 4;
+  localparam int BEHIND_PLANS = 3;
+  localparam int BEHIND_BLOCKS = 8;
+  localparam int BEHIND_TRIES = 3;
+  localparam int BEHIND_WAIT = 2000;
+  localparam int BEHIND_LIMIT = 24;
+  int behind_latency[BEHIND_BLOCKS][BEHIND_KINDS][BEHIND_STEPS][BEHIND_OFFSETS];
+  bit behind_seen[BEHIND_BLOCKS][BEHIND_KINDS][BEHIND_STEPS][BEHIND_OFFSETS];
+  int behind_judged[BEHIND_BLOCKS];
+  int behind_planned[BEHIND_BLOCKS];
+  int behind_mss[BEHIND_BLOCKS];
+  int behind_worst[BEHIND_BLOCKS][BEHIND_KINDS];
+  string behind_worst_detail[BEHIND_BLOCKS][BEHIND_KINDS];
+  int behind_shown[BEHIND_BLOCKS];
+  int behind_single;
+  int behind_moved;
+
   function new(virtual frb_cc_tb_if vif);
     super.new(vif);
   endfunction
@@ -1312,6 +1342,412 @@ class frb_cc_tb_tests extends frb_cc_tb_corner;
   endtask
 
   // ------------------------------------------------------------------
+  // Doorbells behind a pass of their own flow near its tick
+  // ------------------------------------------------------------------
+
+  function string behind_kind_name(int kind);
+    case (kind)
+      0: return "D1 of pair";
+      1: return "D2 of pair";
+      2: return "D after STATE_UNSENT";
+      default: return "D after FLOW_STATUS";
+    endcase
+  endfunction
+
+  // Gaps g of a pair, or lags c of a doorbell behind a read
+  function int behind_steps(int kind);
+    return kind < 2 ? BEHIND_GAPS : BEHIND_LAGS;
+  endfunction
+
+  function int behind_step(int kind, int index);
+    return kind < 2 ? index + 1 : index + BEHIND_LAG_LOW;
+  endfunction
+
+  function string behind_step_name(int kind);
+    string name = "c";
+    if (kind < 2) name = "g";
+    return name;
+  endfunction
+
+  // Cycle t as an offset from the tick
+  function string behind_from_tick(longint t, longint tick);
+    if (t >= tick) return $sformatf("tick + %0d", t - tick);
+    return $sformatf("tick - %0d", tick - t);
+  endfunction
+
+  // Keep the latency of a combination, and the stimulus of the block's
+  // worst sample of each kind
+  function void behind_record(int b, int kind, int step, int o, int latency, string detail);
+    if (!behind_seen[b][kind][step][o] || latency > behind_latency[b][kind][step][o])
+      behind_latency[b][kind][step][o] = latency;
+    behind_seen[b][kind][step][o] = 1;
+    if (latency > behind_worst[b][kind]) begin
+      behind_worst[b][kind] = latency;
+      behind_worst_detail[b][kind] = detail;
+    end
+    if (latency > BEHIND_LIMIT && behind_shown[b] < 4) begin
+      behind_shown[b]++;
+      $display("[%0d] latency behind a pass: %s: %s, %0d cycles, above %0d", now(),
+               behind_kind_name(kind), detail, latency, BEHIND_LIMIT);
+    end
+  endfunction
+
+  // Two doorbells of flow f, the first due in cycle at and the second gap
+  // cycles after it, with the engine idle and MSS above both, so that each
+  // grant takes every unsent byte. Gives the latency of each doorbell from
+  // its handshake to the first grant on gr_tvalid that carries one of its
+  // bytes, and whether both were taken in their planned cycles.
+  task behind_pair(int f, longint at, int gap, longint tick, output bit done, output bit exact,
+                   output int first_latency, output int second_latency, output string detail,
+                   output longint bytes);
+    frb_cc_tb_flow fl = score.flow[f];
+    longint samples = score.latency_samples;
+    longint granted = fl.granted;
+    longint grants = fl.grants;
+    longint first_shown;
+    longint first_time;
+    int base = fl.door_cycle.size();
+    int first_bytes = $urandom_range(64, 1);
+    int second_bytes = $urandom_range(64, 1);
+    longint limit = at + gap + BEHIND_WAIT;
+    longint least;
+    longint most;
+    done = 0;
+    exact = 0;
+    first_latency = -1;
+    second_latency = -1;
+    detail = "";
+    bytes = first_bytes + second_bytes;
+
+    // Second doorbell's bytes start at the sequence after the first's
+    score.watch(f, fl.accepted + first_bytes);
+    doorbell(f, first_bytes, at);
+    doorbell(f, second_bytes, at + gap);
+
+    // Take the first latency before a later sample of the flow replaces it
+    while (score.latency_samples == samples && now() < limit) cycles(1);
+    if (score.latency_samples == samples) begin
+      expect_true(0, $sformatf("flow %0d: no grant within %0d cycles of a pair due in cycle %0d",
+                               f, BEHIND_WAIT, at));
+      return;
+    end
+    first_latency = int'(score.latency_last);
+    first_shown = score.latency_from[f] + score.latency_last;
+    first_time = fl.last_grant_time;
+    exact = score.latency_from[f] == at;
+
+    // Wait for every byte to be granted and the grants to leave
+    while ((!db.idle() || fl.unsent() > 0 || score.watch_armed[f] || vif.gr_tvalid === 1'b1) &&
+           now() < limit)
+      cycles(1);
+    expect_true(!score.watch_armed[f] && fl.unsent() == 0 && fl.granted - granted == bytes,
+                $sformatf("flow %0d: pair due in cycle %0d granted %0d bytes, %0d left, expected %0d%s",
+                          f, at, fl.granted - granted, fl.unsent(), bytes,
+                          score.watch_armed[f] ? ", and no grant carried the second doorbell's first byte" : ""));
+    exact = exact && fl.door_cycle.size() == base + 2 && fl.door_cycle[base] == at &&
+        fl.door_cycle[base + 1] == at + gap && !score.watch_armed[f];
+    if (exact) begin
+      string split = "both in one grant";
+      if (fl.grants - grants != 1) split = $sformatf("in %0d grants", fl.grants - grants);
+      second_latency = int'(score.watch_shown[f] - fl.door_cycle[base + 1]);
+      detail = $sformatf("D1 of %0d bytes taken in cycle %0d (%s), D2 of %0d bytes in cycle %0d (%s), D1's grant TIME %0d shown in cycle %0d, D2's first byte (SEQUENCE %0d) in the grant with TIME %0d shown in cycle %0d (%s), %s",
+                         first_bytes, at, behind_from_tick(at, tick), second_bytes, at + gap,
+                         behind_from_tick(at + gap, tick), first_time, first_shown,
+                         score.watch_byte[f], score.watch_time[f], score.watch_shown[f],
+                         behind_from_tick(score.watch_shown[f], tick), split);
+    end
+    if (fl.grants - grants == 1) behind_single++;
+    cycles(LATENCY_QUIET);
+
+    // The model must leave no byte of the flow unsent in any history
+    least = longint'(frb_cc_model_unsent(f, 32'(now()), 0));
+    most = longint'(frb_cc_model_unsent(f, 32'(now()), 1));
+    expect_true(least == 0 && most == 0, $sformatf(
+                "flow %0d: model holds %0d to %0d bytes unsent after the grants of a pair due in cycle %0d",
+                f, least, most, at));
+    done = 1;
+  endtask
+
+  // A read of addr set up in cycle setup and one doorbell of flow f due
+  // lag cycles later, with the engine idle. Gives the doorbell's latency to
+  // the flow's first grant on gr_tvalid, and whether the read and the
+  // doorbell were placed in their planned cycles. The model checks the
+  // data that the read returns.
+  task behind_read(int f, longint setup, int lag, logic [11:0] addr, longint tick,
+                   output bit done, output bit exact, output int latency, output string detail,
+                   output longint bytes);
+    frb_cc_tb_flow fl = score.flow[f];
+    longint samples = score.latency_samples;
+    longint granted = fl.granted;
+    int base = fl.door_cycle.size();
+    longint limit = setup + lag + BEHIND_WAIT;
+    longint read_setup;
+    longint read_complete;
+    logic [31:0] data;
+    bit slverr;
+    bit completed;
+    longint least;
+    longint most;
+    done = 0;
+    exact = 0;
+    latency = -1;
+    detail = "";
+    bytes = $urandom_range(64, 1);
+
+    // Queue the doorbell, then start the read in its planned cycle
+    doorbell(f, bytes, setup + lag);
+    wait_until(setup);
+    apb.transfer(0, addr, '0, 4'h0, data, slverr, completed, read_setup);
+    read_complete = now() - 1;
+    expect_true(completed && !slverr, $sformatf("flow %0d: read of %03h set up in cycle %0d refused",
+                                                f, addr, read_setup));
+
+    // Wait for the grant and for the flow to go quiet
+    while ((score.latency_samples == samples || !db.idle() || fl.unsent() > 0 ||
+            vif.gr_tvalid === 1'b1) && now() < limit)
+      cycles(1);
+    if (score.latency_samples == samples) begin
+      expect_true(0, $sformatf("flow %0d: no grant within %0d cycles of a doorbell due in cycle %0d behind a read",
+                               f, BEHIND_WAIT, setup + lag));
+      return;
+    end
+    latency = int'(score.latency_last);
+    expect_true(fl.unsent() == 0 && fl.granted - granted == bytes, $sformatf(
+                "flow %0d: doorbell due in cycle %0d behind a read granted %0d bytes, %0d left, expected %0d",
+                f, setup + lag, fl.granted - granted, fl.unsent(), bytes));
+    exact = read_setup == setup && fl.door_cycle.size() == base + 1 &&
+        fl.door_cycle[base] == setup + lag && score.latency_from[f] == setup + lag;
+    if (exact)
+      detail = $sformatf("read of %03h set up in cycle %0d (%s) and completed in cycle %0d with %08h, D of %0d bytes taken in cycle %0d (%s), its grant TIME %0d shown in cycle %0d (%s)",
+                         addr, setup, behind_from_tick(setup, tick), read_complete, data, bytes,
+                         setup + lag, behind_from_tick(setup + lag, tick), fl.last_grant_time,
+                         setup + lag + latency, behind_from_tick(setup + lag + latency, tick));
+    cycles(LATENCY_QUIET);
+
+    // The model must leave no byte of the flow unsent in any history
+    least = longint'(frb_cc_model_unsent(f, 32'(now()), 0));
+    most = longint'(frb_cc_model_unsent(f, 32'(now()), 1));
+    expect_true(least == 0 && most == 0, $sformatf(
+                "flow %0d: model holds %0d to %0d bytes unsent after a doorbell due in cycle %0d behind a read",
+                f, least, most, setup + lag));
+    done = 1;
+  endtask
+
+  // One flow alone with its tokens at BURST takes every pair and every read
+  // followed by a doorbell of the plan, one beside each of its ticks, in an
+  // order drawn from the seed
+  task behind_block(int b, int f, int paths, bit fixed);
+    int todo[$];
+    int tries[BEHIND_PLANS][BEHIND_STEPS][BEHIND_OFFSETS];
+    int mss = $urandom_range(2000, 256);
+    int judged = 0;
+    int taken = 0;
+    int moved = 0;
+    string mode = runs_mode(fixed);
+    longint fill;
+    longint earliest;
+    bit done = 1;
+    foreach (tries[p, s, o]) tries[p][s][o] = 0;
+    for (int k = 0; k < BEHIND_KINDS; k++) begin
+      behind_worst[b][k] = -1;
+      behind_worst_detail[b][k] = "";
+      for (int s = 0; s < BEHIND_STEPS; s++)
+        for (int o = 0; o < BEHIND_OFFSETS; o++) begin
+          behind_seen[b][k][s][o] = 0;
+          behind_latency[b][k][s][o] = 0;
+        end
+    end
+    behind_shown[b] = 0;
+    behind_mss[b] = mss;
+    start_flow(f, paths, fixed, mss, 'hFFFFF);
+    write_expect(REG_STATE_SELECT, 32'(f), 0, "STATE_SELECT");
+
+    // Fill the tokens to BURST
+    fill = (score.get(REG_BURST) * TOKEN_ONE + score.flow[f].rate - 1) / score.flow[f].rate;
+    cycles(int'(fill) + 16);
+
+    // Pairs by gap, then reads of each register by lag, at every offset
+    for (int p = 0; p < BEHIND_PLANS; p++)
+      for (int s = 0; s < (p == 0 ? BEHIND_GAPS : BEHIND_LAGS); s++)
+        for (int o = 0; o < BEHIND_OFFSETS; o++)
+          todo.push_back((p * BEHIND_STEPS + s) * BEHIND_OFFSETS + o);
+    behind_planned[b] = todo.size();
+    todo.shuffle();
+    $display("[%0d] latency behind a pass: flow %0d alone, K = %0d, %s, MSS %0d, %0d samples planned, one a period",
+             now(), f, paths, mode, mss, behind_planned[b]);
+    earliest = now();
+
+    while (todo.size() > 0 && done) begin
+      int code = todo.pop_front();
+      int o = code % BEHIND_OFFSETS;
+      int s = (code / BEHIND_OFFSETS) % BEHIND_STEPS;
+      int p = code / (BEHIND_OFFSETS * BEHIND_STEPS);
+      int d = BEHIND_HIGH - o;
+      longint tick = score.next_tick(f, earliest + d);
+      string where = $sformatf("K = %0d, %s, ", paths, mode);
+      string detail;
+      longint bytes;
+      bit exact;
+      if (p == 0) begin
+        int first_latency;
+        int second_latency;
+        behind_pair(f, tick - d, s + 1, tick, done, exact, first_latency, second_latency, detail,
+                    bytes);
+        if (done && exact) begin
+          behind_record(b, 0, s, o, first_latency, {where, detail});
+          behind_record(b, 1, s, o, second_latency, {where, detail});
+        end
+      end else begin
+        int latency;
+        logic [11:0] addr = p == 1 ? REG_STATE_UNSENT : flow_reg(f, REG_FLOW_STATUS);
+        behind_read(f, tick - d, s + BEHIND_LAG_LOW, addr, tick, done, exact, latency, detail,
+                    bytes);
+        if (done && exact) behind_record(b, p + 1, s, o, latency, {where, detail});
+      end
+      if (!done) break;
+      taken++;
+      if (exact) begin
+        judged++;
+      end else begin
+        // Judge only the planned cycles; try again at a later tick
+        moved++;
+        tries[p][s][o]++;
+        if (tries[p][s][o] < BEHIND_TRIES) todo.push_back(code);
+      end
+      runs_settle(f, bytes, earliest);
+      if (taken % 32 == 0)
+        $display("[%0d] latency behind a pass K = %0d, %s: %0d of %0d judged, %0d taken off their planned cycles",
+                 now(), paths, mode, judged, behind_planned[b], moved);
+    end
+    behind_judged[b] = judged;
+    behind_moved += moved;
+
+    // Latency by offset for each kind and gap or lag, from d = 16 down to 6
+    for (int k = 0; k < BEHIND_KINDS; k++)
+      for (int s = 0; s < behind_steps(k); s++) begin
+        string line = "";
+        for (int o = 0; o < BEHIND_OFFSETS; o++)
+          line = {line, behind_seen[b][k][s][o] ? $sformatf(" %0d", behind_latency[b][k][s][o]) : " -"};
+        $display("[%0d] latency behind a pass K = %0d, %s, %s, %s = %0d, d = %0d down to %0d:%s",
+                 now(), paths, mode, behind_kind_name(k), behind_step_name(k), behind_step(k, s),
+                 BEHIND_HIGH, BEHIND_LOW, line);
+      end
+    $display("[%0d] latency behind a pass K = %0d, %s: %0d of %0d judged over %0d samples, %0d taken off their planned cycles",
+             now(), paths, mode, judged, behind_planned[b], taken, moved);
+    disable_flow(f);
+    wait_not_busy(f);
+  endtask
+
+  // Each doorbell of one flow alone, taken while a pass of the same flow is
+  // in flight shortly before its tick, judged from its own handshake to the
+  // first grant that carries its bytes
+  task test_latency_behind_pass();
+    int block_flow[BEHIND_BLOCKS] = '{0, 21, 42, 63, 9, 30, 46, 53};
+    int block_paths[BEHIND_BLOCKS] = '{1, 2, 3, 4, 1, 2, 3, 4};
+    bit block_fixed[BEHIND_BLOCKS] = '{1, 1, 1, 1, 0, 0, 0, 0};
+    int worst_step[BEHIND_BLOCKS][BEHIND_KINDS];
+    int worst_offset[BEHIND_BLOCKS][BEHIND_KINDS];
+    int seen_count[BEHIND_BLOCKS][BEHIND_KINDS];
+    int over[BEHIND_BLOCKS][BEHIND_KINDS];
+    int overall = 0;
+    int overall_block = 0;
+    int overall_kind = 0;
+    score.lateness_limit = LATENESS_LIMIT;
+    behind_single = 0;
+    behind_moved = 0;
+    set_param(REG_PERIOD, 12);
+
+    for (int b = 0; b < BEHIND_BLOCKS; b++)
+      behind_block(b, block_flow[b], block_paths[b], block_fixed[b]);
+
+    // Worst of each block and kind
+    for (int b = 0; b < BEHIND_BLOCKS; b++)
+      for (int k = 0; k < BEHIND_KINDS; k++) begin
+        worst_step[b][k] = 0;
+        worst_offset[b][k] = 0;
+        seen_count[b][k] = 0;
+        over[b][k] = 0;
+        for (int s = 0; s < behind_steps(k); s++)
+          for (int o = BEHIND_OFFSETS - 1; o >= 0; o--) begin
+            if (!behind_seen[b][k][s][o]) continue;
+            seen_count[b][k]++;
+            if (behind_latency[b][k][s][o] > BEHIND_LIMIT) over[b][k]++;
+            if (behind_latency[b][k][s][o] == behind_worst[b][k] && worst_step[b][k] == 0) begin
+              worst_step[b][k] = behind_step(k, s);
+              worst_offset[b][k] = BEHIND_HIGH - o;
+            end
+          end
+        if (behind_worst[b][k] > overall) begin
+          overall = behind_worst[b][k];
+          overall_block = b;
+          overall_kind = k;
+        end
+      end
+
+    // Summary table: worst latency by K, mode and kind, with its gap g or
+    // lag c and offset d, then samples above the limit and samples judged
+    $display("[%0d] latency behind a pass summary: worst cycles from a doorbell to its first grant (limit %0d), at gap g from D1 or lag c from the read's setup and offset d = tick - D1 or tick - read setup, then samples above %0d / judged",
+             now(), BEHIND_LIMIT, BEHIND_LIMIT);
+    begin
+      string line = runs_pad("block", 18);
+      for (int k = 0; k < BEHIND_KINDS; k++) line = {line, " | ", runs_pad(behind_kind_name(k), 22)};
+      $display("[%0d] %s", now(), line);
+    end
+    for (int b = 0; b < BEHIND_BLOCKS; b++) begin
+      string line = runs_pad($sformatf("K = %0d, %s", block_paths[b], runs_mode(block_fixed[b])), 18);
+      for (int k = 0; k < BEHIND_KINDS; k++) begin
+        if (behind_worst[b][k] < 0) line = {line, " | ", runs_pad("none judged", 22)};
+        else
+          line = {line, " | ", runs_pad($sformatf("%3d %s %2d d %2d %3d/%3d", behind_worst[b][k],
+                                                  behind_step_name(k), worst_step[b][k],
+                                                  worst_offset[b][k], over[b][k], seen_count[b][k]),
+                                        22)};
+      end
+      $display("[%0d] %s", now(), line);
+    end
+
+    // Every combination at each block's worst, and the stimulus of one
+    for (int b = 0; b < BEHIND_BLOCKS; b++)
+      for (int k = 0; k < BEHIND_KINDS; k++) begin
+        string where = "";
+        for (int s = 0; s < behind_steps(k); s++)
+          for (int o = 0; o < BEHIND_OFFSETS; o++)
+            if (behind_seen[b][k][s][o] && behind_latency[b][k][s][o] == behind_worst[b][k])
+              where = {where, $sformatf(" %s = %0d, d = %0d;", behind_step_name(k),
+                                        behind_step(k, s), BEHIND_HIGH - o)};
+        $display("[%0d] latency behind a pass K = %0d, %s, MSS %0d, %s: worst %0d cycles at%s %0d of %0d above %0d",
+                 now(), block_paths[b], runs_mode(block_fixed[b]), behind_mss[b],
+                 behind_kind_name(k), behind_worst[b][k], where, over[b][k], seen_count[b][k],
+                 BEHIND_LIMIT);
+        $display("[%0d]   worst sample: %s", now(), behind_worst_detail[b][k]);
+      end
+    $display("[%0d] latency behind a pass: worst %0d cycles (%s at K = %0d, %s), limit %0d, %0d samples taken off their planned cycles, %0d pairs granted in one grant",
+             now(), overall, behind_kind_name(overall_kind), block_paths[overall_block],
+             runs_mode(block_fixed[overall_block]), BEHIND_LIMIT, behind_moved, behind_single);
+    final_check();
+
+    // Judge the plans complete, then the latencies, after the final check,
+    // because a failed check stops the run in Verilator
+    for (int b = 0; b < BEHIND_BLOCKS; b++) begin
+      expect_true(behind_judged[b] == behind_planned[b], $sformatf(
+                  "K = %0d, %s: %0d of %0d samples judged", block_paths[b], runs_mode(block_fixed[b]),
+                  behind_judged[b], behind_planned[b]));
+      for (int k = 0; k < BEHIND_KINDS; k++)
+        expect_true(seen_count[b][k] == behind_steps(k) * BEHIND_OFFSETS, $sformatf(
+                    "K = %0d, %s, %s: %0d of %0d combinations judged", block_paths[b],
+                    runs_mode(block_fixed[b]), behind_kind_name(k), seen_count[b][k],
+                    behind_steps(k) * BEHIND_OFFSETS));
+    end
+    for (int b = 0; b < BEHIND_BLOCKS; b++)
+      for (int k = 0; k < BEHIND_KINDS; k++)
+        expect_true(over[b][k] == 0, $sformatf(
+                    "K = %0d, %s, %s: grant latency above %0d cycles in %0d of %0d samples, worst %0d cycles at %s = %0d, d = %0d",
+                    block_paths[b], runs_mode(block_fixed[b]), behind_kind_name(k), BEHIND_LIMIT,
+                    over[b][k], seen_count[b][k], behind_worst[b][k], behind_step_name(k),
+                    worst_step[b][k], worst_offset[b][k]));
+  endtask
+
+  // ------------------------------------------------------------------
   // Test list
   // ------------------------------------------------------------------
 
@@ -1353,6 +1789,7 @@ class frb_cc_tb_tests extends frb_cc_tb_corner;
       "cc_latency": test_latency();
       "cc_latency_pair": test_latency_pair();
       "cc_latency_runs": test_latency_runs();
+      "cc_latency_behind_pass": test_latency_behind_pass();
       default: expect_true(0, $sformatf("no test named %s", name));
     endcase
   endtask

@@ -146,6 +146,12 @@ class frb_cc_tb_score;
   bit latency_armed[FLOWS];
   longint latency_from[FLOWS];
 
+  // First grant of a flow that carries a given byte, found by SEQUENCE
+  bit watch_armed[FLOWS];
+  longint watch_byte[FLOWS];
+  longint watch_shown[FLOWS];
+  longint watch_time[FLOWS];
+
   int trace_flow = -1;
 
   // Every doorbell taken, with its fate: 0 accepted, 1 dropped at the
@@ -196,6 +202,13 @@ class frb_cc_tb_score;
     door_log_flow.delete();
     door_log_fate.delete();
     foreach (latency_armed[f]) latency_armed[f] = 0;
+    foreach (watch_armed[f]) watch_armed[f] = 0;
+  endfunction
+
+  function void watch(int f, longint byte_number);
+    watch_armed[f] = 1;
+    watch_byte[f] = byte_number & 64'hFFFF_FFFF;
+    watch_shown[f] = -1;
   endfunction
 
   function longint get(logic [11:0] addr);
@@ -369,6 +382,11 @@ class frb_cc_tb_score;
       latency_last = latency;
       if (latency > latency_worst) latency_worst = latency;
       latency_samples++;
+    end
+    if (watch_armed[f] && ((watch_byte[f] - byte_sequence) & 64'hFFFF_FFFF) < length) begin
+      watch_armed[f] = 0;
+      watch_shown[f] = shown;
+      watch_time[f] = t;
     end
     if (t >= window_low && t < window_high) window_grants++;
 
