@@ -128,9 +128,12 @@ The overflow of a doorbell is decided when it is applied. The testbench
 decides it when the doorbell is taken, from the bytes granted so far, and
 stops its byte checks of a flow where a grant still in flight could change
 the answer. Only ``cc_errors`` and the ``cc_doorbell_runs_*`` tests make
-doorbells overflow, each on a held flow, which cannot be granted while they
-are applied because it runs at one rate unit a path after its first grant or
-has every path timed out.
+doorbells overflow, each on a flow that no grant can meet inside the
+doorbell's window. Most of them use a held flow, which runs at one rate unit
+a path after its first grant or has every path timed out.
+``cc_doorbell_runs_split`` also uses a flow whose bucket is empty until 8 or
+more cycles after the doorbell is taken, so every later grant must follow
+the doorbell's overflow check.
 
 Rates worked out in the testbench
 ---------------------------------
@@ -179,11 +182,14 @@ Start state, watchdog and verdict
 Every test starts the design's flops and memories from random values and
 gives reset a falling edge before the first clock edge. The testbench stops
 a test after 40,000 cycles with no transfer at any port and no APB access,
-after 1,500,000 cycles in all, or after more than 30 errors. A test prints
-``TEST PASSED`` only when the model reports no mismatch, none of the
-testbench's checks failed, and it made at least as many checks of its own as
-its floor: 2,000 for ``cc_random_*`` and ``cc_doorbell_runs_random_*``, 300
-for ``cc_registers`` and 100 for every other test.
+after 1,500,000 cycles in all, or after more than 30 errors.
+``cc_doorbell_runs_split`` raises that limit to 3,000 (``+error_limit``, and
+``+verilator+error+limit`` for Verilator) so that every sample reports. A
+test prints ``TEST PASSED`` only when the model reports no mismatch, none of
+the testbench's checks failed, and it made at least as many checks of its
+own as its floor: 2,000 for ``cc_random_*`` and
+``cc_doorbell_runs_random_*``, 300 for ``cc_registers`` and 100 for every
+other test.
 
 What is tested where
 ====================
@@ -435,6 +441,33 @@ Tests
        or there is no read. The read and the grants must show the second
        doorbell applied before every grant with a ``TIME`` of its take plus
        8 or later
+   * - ``cc_doorbell_runs_split``
+     - Doorbells of one flow that the engine does not apply in one pass, in
+       three cases. First, a fixed-rate flow with K = 1, MSS 1,024 and 16
+       bytes a cycle, with ``BURST`` at 64, holds 0xFFFF_F000 unsent bytes
+       and takes A and B from 9 to 5 cycles before its tick, B 1 or 2
+       cycles after A. A and B are 0x800 and 0x9F4, or one of three other
+       pairs whose sum overflows while B alone fits after one grant. The
+       flow's bucket is empty until a cycle from B's take plus 8 to 10
+       cycles after the tick, so every grant must follow B, which must then
+       be dropped. Second, a fixed-rate flow with MSS 1,500 takes A of 2,129
+       bytes, a doorbell of another flow and B of 1,323 bytes, 1 to 3 cycles
+       apart, away from its tick and with B 1 or 3 cycles before it. A read
+       of ``STATE_UNSENT`` is set up from 1 cycle before to 10 cycles after
+       A, or there is no read. A read that shows a grant with a ``TIME`` of
+       B's take plus 8 or later but not B fails. Third, a held flow 3,000
+       bytes below the top takes 4 to 8 doorbells one cycle apart, each of
+       which needs a pass of its own because every tail of the run
+       overflows or another flow's doorbells lie between them. The run is
+       taken away from the tick and 3 cycles before it, and the flow is
+       disabled as the last doorbell is due or after it. ``BUSY`` is judged
+       as in ``cc_doorbell_runs_busy``, polled from the disable and with a
+       first read set up just past the bound, the second way also for eight
+       overflowing doorbells with the first 3 to 36 cycles before the tick
+       at K = 1 and 4. The cases check ``CNT_DOORBELL_DROPS``,
+       ``IRQ_STATUS``, ``STATE_UNSENT`` and each grant's ``LENGTH`` and
+       ``SEQUENCE``. The test fails if a planned sample did not run or if no
+       read fell between a grant and B
    * - ``cc_doorbell_runs_random_1`` and ``_2``
      - Two rounds each. A round draws the global parameters with
        ``RATE_MIN`` from 1 to 16, 4 to 8 flows with any K, MSS, mode and
@@ -831,3 +864,26 @@ Known issues
   doorbells behind each kind of read, and at K = 1 for 1 and 3. The first
   doorbell of a pair stays within K + 18 cycles, and a pass that starts 15
   or 16 cycles before the tick leaves the later doorbell 6 to 13 cycles.
+* ``cc_doorbell_runs_split`` fails in both simulators with the same figures
+  (``make test``) and is listed in ``dv/known_failures.txt``. A pass that
+  applies a flow's doorbell at the head of the queue but not the one behind
+  it can decide a whole-MSS grant with a ``TIME`` of the later doorbell's
+  take plus 8 or later (*Fribourg-LLC congestion-control engine
+  architecture*, section Doorbell window). *Fribourg-LLC congestion-control
+  engine interface*, section Meeting requests, does not allow this. Near
+  the top of the unsent bytes the later doorbell is then taken where it
+  must be dropped. This happened in 69 of 145 samples, which are all those
+  with A taken 7 to 5 cycles before the tick and the bucket back by the
+  tick's refresh pass, whose grant had the tick plus 8 as its ``TIME``.
+  With another flow's doorbell between A and B and B 1 or 3 cycles before
+  the tick, 176 of 216 reads of ``STATE_UNSENT`` returned A less the first
+  grant without B, although that grant's ``TIME`` was 1 to 3 cycles past
+  B's take plus 8. Away from the tick no read or grant broke the order.
+  ``BUSY`` was read 1 cycle past the bound of ``cc_doorbell_runs_busy`` (38
+  cycles after the disable) in 14 of 60 runs of one flow polled from the
+  disable. Each of them was disabled after its last doorbell and had 5 to 8
+  doorbells that needed a pass each, and the polling reads of
+  ``FLOW_STATUS`` take slots of the flow ahead of its doorbells. With the
+  first read set up just past the bound, with other flows' doorbells in the
+  run, and with the flow's tick inside the drain, no read showed ``BUSY``
+  late.

@@ -1550,10 +1550,632 @@ class frb_cc_tb_runs extends frb_cc_tb_mutant;
     expect_true(failed_cases == 0, $sformatf("%0d of %0d cases with a mismatch", failed_cases, cases));
   endtask
 
+  // ------------------------------------------------------------------
+  // cc_doorbell_runs_split
+  // ------------------------------------------------------------------
+
+  localparam longint SPLIT_BASE = 64'hFFFF_F000;
+  localparam int SPLIT_MSS = 1024;
+  localparam int SPLIT_BURST = 64;
+  localparam longint SPLIT_RATE = 'h10000;
+  localparam int SPLIT_DELTA_MAX = 10;
+  localparam int SPLIT_LEAD_MAX = 9;
+  localparam int SPLIT_LEADS = 5;
+  localparam int SPLIT_PAIRS = 4;
+  localparam longint SPLIT_A = 2129;
+  localparam longint SPLIT_B = 1323;
+  localparam int SPLIT_READ_MSS = 1500;
+  localparam int SPLIT_ROOM = 3000;
+  localparam int SPLIT_POLL_LIMIT = 2000;
+
+  // Grants of one flow picked from the scoreboard's log
+  longint seen_time[$];
+  longint seen_length[$];
+  longint seen_sequence[$];
+
+  // Case 1: A and B near the top before the tick
+  longint top_lag = 2;
+  longint top_drops;
+  int top_samples;
+  int top_misplaced;
+  int top_violations;
+  int top_placed[SPLIT_LEADS][3];
+  int top_hits[SPLIT_LEADS][3];
+  int top_hit_delta_low = 99;
+  int top_hit_delta_high = -99;
+  int top_first_low = 99;
+  int top_first_high = -99;
+  int top_pair_hits[SPLIT_PAIRS];
+
+  // Case 2: A, X and B with a read in flight, away from the tick and with
+  // B 1 or 3 cycles before it
+  int read_samples[3];
+  int read_between[3];
+  int read_violations[3];
+  int read_grant_violations[3];
+  int read_mismatched[3];
+  int read_unexplained[3];
+  longint read_worst[3];
+
+  // Case 3: BUSY after a disable behind a run applied doorbell by doorbell,
+  // by layout and poll mode
+  int busy_samples[3][2];
+  int busy_judged[3][2];
+  int busy_violations[3][2];
+  longint busy_worst[3][2];
+  string busy_worst_text[3][2];
+  string busy_last_text;
+
+  // Case 3 with the flow's tick inside the drain, by K
+  int drain_samples[2];
+  int drain_judged[2];
+  int drain_violations[2];
+  longint drain_worst[2];
+  string drain_worst_text[2];
+
+  function void collect_grants(int f, int from);
+    seen_time.delete();
+    seen_length.delete();
+    seen_sequence.delete();
+    for (int i = from; i < score.grant_log_time.size(); i++) begin
+      if (score.grant_log_flow[i] != f) continue;
+      seen_time.push_back(score.grant_log_time[i]);
+      seen_length.push_back(score.grant_log_length[i]);
+      seen_sequence.push_back(score.grant_log_sequence[i]);
+    end
+  endfunction
+
+  function string times_text(longint origin);
+    string text = "";
+    foreach (seen_time[i]) text = {text, $sformatf(" %0d@%0d", seen_length[i], seen_time[i] - origin)};
+    return text == "" ? " none" : text;
+  endfunction
+
+  // One sample of case 1. The flow is enabled afresh with its bucket at
+  // BURST and grants one doorbell at once, which leaves it MSS - BURST in
+  // debt, so it is eligible again exactly debt / rate cycles after that
+  // grant. That cycle is placed delta cycles after the tick and never
+  // before B's take + 8, so no grant can fall inside B's window and the
+  // interface fixes B's fate. Placed stays low when the eligible cycle
+  // missed its place, and the caller takes the sample again.
+  task top_sample(int f, int lead, int gap, int delta, int pair, longint a_bytes, longint b_bytes,
+                  output bit placed);
+    frb_cc_tb_flow fl = score.flow[f];
+    frb_cc_tb_run run = new();
+    int run_flows[3] = '{f, f, f};
+    longint debt = longint'(SPLIT_MSS - SPLIT_BURST) * TOKEN_ONE;
+    longint owed = (debt + SPLIT_RATE - 1) / SPLIT_RATE;
+    longint tau, g0, eligible, a_at, b_at, z_taken;
+    longint drops_before;
+    longint u_a, expect_unsent, expect_drops, drops_seen;
+    logic [31:0] data, status, unsent, sequence_word;
+    int log_from;
+    bit b_fits, b_applied, bad;
+    placed = 0;
+
+    // Start from a fresh flow with a full bucket
+    enable(f);
+    fl.frozen = 1;
+    write_expect(REG_IRQ_STATUS, 32'h7, 0, "clear IRQ_STATUS");
+    drops_before = top_drops;
+    cycles(20);
+
+    // Grant the base at once and owe the bucket until tau + delta
+    tau = score.next_tick(f, now() + owed + 100);
+    log_from = score.grant_log_time.size();
+    doorbell(f, SPLIT_BASE + SPLIT_MSS, tau + delta - owed - top_lag);
+    next_grant(f, g0);
+    z_taken = score.door_log_cycle[$];
+    collect_grants(f, log_from);
+    expect_true(seen_time.size() == 1 && seen_length[0] == SPLIT_MSS && seen_sequence[0] == 0, $sformatf(
+                "near the top: first grant%s, expected one of %0d bytes at sequence 0",
+                times_text(z_taken), SPLIT_MSS));
+    top_lag = g0 - z_taken;
+    eligible = g0 + owed;
+    a_at = tau - lead;
+    b_at = a_at + gap;
+    if (eligible != tau + delta || a_at <= now() + 1) begin
+      $display("[%0d] near the top: eligible in cycle %0d, tick %0d, planned tick + %0d, sample taken again",
+               now(), eligible, tau, delta);
+      top_misplaced++;
+      disable_flow(f);
+      wait_not_busy(f, 2000);
+      read_value(REG_CNT_DOORBELL_DROPS, data);
+      top_drops = longint'(data);
+      return;
+    end
+    placed = 1;
+
+    // Take A and B before the tick
+    run.start = SPLIT_BASE;
+    add_doorbell(run, 0, a_bytes, 0);
+    add_doorbell(run, 0, b_bytes, gap);
+    run.name = $sformatf("A %0h B %0h", a_bytes, b_bytes);
+    log_from = score.grant_log_time.size();
+    perform_run(run, run_flows, a_at);
+    expect_true(run.taken[0] == a_at && run.taken[1] == b_at && eligible >= run.taken[1] + DB_WINDOW,
+                $sformatf("near the top: A taken in %0d and B in %0d, planned %0d and %0d, eligible %0d",
+                          run.taken[0], run.taken[1], a_at, b_at, eligible));
+
+    // Stop the flow well before its next grant can be due
+    wait_until(tau + 40);
+    disable_flow(f);
+    wait_not_busy(f, 2000);
+    read_value(REG_CNT_DOORBELL_DROPS, data);
+    top_drops = longint'(data);
+    read_value(REG_IRQ_STATUS, status);
+    read_state(f, 0, REG_STATE_UNSENT, unsent);
+    read_value(REG_STATE_SEQUENCE, sequence_word);
+    collect_grants(f, log_from);
+
+    // Judge B, which every grant must follow because each has a TIME of
+    // B's take + 8 or later
+    u_a = SPLIT_BASE + a_bytes;
+    b_fits = u_a + b_bytes <= TOP;
+    expect_unsent = u_a + (b_fits ? b_bytes : 0) - longint'(SPLIT_MSS) * seen_time.size();
+    expect_drops = b_fits ? 0 : 1;
+    drops_seen = longint'(data) - drops_before;
+    foreach (seen_time[i])
+      expect_true(seen_length[i] == SPLIT_MSS && seen_sequence[i] == longint'(SPLIT_MSS) * (i + 1) &&
+                  seen_time[i] >= eligible, $sformatf(
+                  "near the top: grant %0d of the sample has LENGTH %0d, SEQUENCE %0d, TIME tick + %0d, expected %0d, %0d, tick + %0d or later",
+                  i, seen_length[i], seen_sequence[i], seen_time[i] - tau, SPLIT_MSS,
+                  SPLIT_MSS * (i + 1), eligible - tau));
+    expect_true(longint'(sequence_word) == longint'(SPLIT_MSS) * (seen_time.size() + 1), $sformatf(
+                "near the top: STATE_SEQUENCE %0d after %0d grants", sequence_word, seen_time.size() + 1));
+    expect_true(run.taken_fate[0] == 0 && run.taken_fate[1] == (b_fits ? 0 : 2), $sformatf(
+                "near the top: scoreboard gave A fate %0d and B fate %0d", run.taken_fate[0],
+                run.taken_fate[1]));
+    b_applied = drops_seen == 0 && longint'(unsent) == u_a + b_bytes - longint'(SPLIT_MSS) * seen_time.size();
+    bad = longint'(unsent) != expect_unsent || drops_seen != expect_drops || status[0] != expect_drops;
+    expect_true(!bad, $sformatf(
+                "near the top: A %0h taken at tick - %0d and B %0h at tick - %0d, grants%s (LENGTH@TIME from the tick), so B must be checked with %0h unsent and %s, but STATE_UNSENT reads %0h (expected %0h), %0d drops, IRQ_STATUS %0h%s",
+                a_bytes, tau - run.taken[0], b_bytes, tau - run.taken[1], times_text(tau), u_a,
+                text_if(b_fits, "applied", "dropped"), unsent, expect_unsent, drops_seen, status,
+                text_if(b_applied && !b_fits, ", so B was applied after a grant")));
+
+    // Count the sample
+    top_samples++;
+    top_placed[SPLIT_LEAD_MAX - lead][gap]++;
+    if (bad) top_violations++;
+    if (b_applied && !b_fits) begin
+      int first = seen_time.size() > 0 ? int'(seen_time[0] - tau) : 99;
+      top_hits[SPLIT_LEAD_MAX - lead][gap]++;
+      top_pair_hits[pair]++;
+      if (delta < top_hit_delta_low) top_hit_delta_low = delta;
+      if (delta > top_hit_delta_high) top_hit_delta_high = delta;
+      if (first < top_first_low) top_first_low = first;
+      if (first > top_first_high) top_first_high = first;
+    end
+    $display("[%0d] near the top: A %0h at tick - %0d, B %0h at tick - %0d, eligible at tick + %0d, grants%s, STATE_UNSENT %0h, %0d drops, B %s%s",
+             now(), a_bytes, tau - run.taken[0], b_bytes, tau - run.taken[1], delta, times_text(tau),
+             unsent, drops_seen, text_if(b_applied, "applied", "dropped"), text_if(bad, ", violation"));
+  endtask
+
+  // One sample of case 2: A of more than MSS, X of the other flow and B,
+  // with a read of STATE_UNSENT set up offset cycles after A (none for
+  // -99). Each grant and the read are judged against B's take + 8, and the
+  // model judges them too.
+  task read_sample(int f, int g, int placement, int gap_x, int gap_b, int offset);
+    frb_cc_tb_flow fl = score.flow[f];
+    frb_cc_tb_run run = new();
+    int run_flows[3] = '{f, g, g};
+    longint first, tau, t_b;
+    longint base_sequence;
+    longint sum = 0;
+    longint value;
+    int log_from;
+    int errors_before;
+    int between = -1;
+    bit explained = 0;
+    bit late_between = 0;
+    bit grant_bad = 0;
+    bit mismatch;
+
+    // Start idle with the read aimed at the flow
+    while ((fl.unsent() > 0 || score.flow[g].unsent() > 0 || vif.gr_tvalid === 1'b1)) cycles(1);
+    write_expect(REG_STATE_SELECT, 32'(f), 0, "STATE_SELECT");
+    cycles(40);
+    errors_before = frb_cc_model_errors() + score.errors;
+    base_sequence = fl.granted;
+
+    // Take A, X and B with the read and wait for the grants
+    add_doorbell(run, 0, SPLIT_A, 0);
+    add_doorbell(run, 1, 100, gap_x);
+    add_doorbell(run, 0, SPLIT_B, gap_b);
+    run.name = $sformatf("A X B %0d and %0d apart", gap_x, gap_b);
+    if (offset > -99) begin
+      run.read_set = 1;
+      run.read_addr = REG_STATE_UNSENT;
+      run.action_index = 0;
+      run.action_offset = offset;
+    end
+    if (placement == 0) begin
+      first = quiet_start(now() + 10, 60);
+      tau = score.next_tick(f, first);
+    end else begin
+      tau = score.next_tick(f, now() + 40);
+      first = tau - (placement == 1 ? 1 : 3) - gap_x - gap_b;
+    end
+    log_from = score.grant_log_time.size();
+    perform_run(run, run_flows, first);
+    t_b = run.taken[2];
+    while ((fl.unsent() > 0 || vif.gr_tvalid === 1'b1) && now() < first + 2000) cycles(1);
+    cycles(300);
+    collect_grants(f, log_from);
+
+    // Judge the grants, each of which sees B when its TIME is B's take + 8
+    // or later
+    foreach (seen_time[i]) begin
+      longint with_b = SPLIT_A + SPLIT_B - sum;
+      longint without_b = SPLIT_A - sum;
+      bit fits_with = seen_length[i] == min2(SPLIT_READ_MSS, with_b);
+      bit fits_without = without_b > 0 && seen_length[i] == min2(SPLIT_READ_MSS, without_b);
+      bit ok = fits_with || (fits_without && seen_time[i] < t_b + DB_WINDOW);
+      expect_true(seen_sequence[i] == ((base_sequence + sum) & TOP), $sformatf(
+                  "split read: %s grant %0d SEQUENCE %0d, expected %0d", run.name, i, seen_sequence[i],
+                  (base_sequence + sum) & TOP));
+      expect_true(ok, $sformatf(
+                  "split read: %s grant %0d at TIME B + %0d has LENGTH %0d, expected %0d%s", run.name, i,
+                  seen_time[i] - t_b, seen_length[i], min2(SPLIT_READ_MSS, with_b),
+                  text_if(seen_time[i] < t_b + DB_WINDOW, $sformatf(" or %0d", min2(SPLIT_READ_MSS, without_b)))));
+      if (!ok) grant_bad = 1;
+      sum += seen_length[i];
+    end
+    expect_true(sum == SPLIT_A + SPLIT_B, $sformatf("split read: %s granted %0d bytes, expected %0d",
+                                                     run.name, sum, SPLIT_A + SPLIT_B));
+
+    // Judge the read, which may show A without B after k grants only while
+    // the k-th grant has a TIME before B's take + 8
+    if (run.read_set) begin
+      longint granted_k = 0;
+      value = longint'(run.read_data);
+      if (value == 0 || value == SPLIT_A + SPLIT_B) explained = 1;
+      for (int k = 0; k <= seen_time.size(); k++) begin
+        if (k > 0) granted_k += seen_length[k - 1];
+        if (value == SPLIT_A + SPLIT_B - granted_k) explained = 1;
+        else if (value == SPLIT_A - granted_k && granted_k > 0) begin
+          between = k;
+          if (seen_time[k - 1] >= t_b + DB_WINDOW) begin
+            late_between = 1;
+            read_worst[placement] = max2(read_worst[placement], seen_time[k - 1] - (t_b + DB_WINDOW));
+          end else explained = 1;
+        end else if (value == SPLIT_A && k == 0) explained = 1;
+      end
+      expect_true(explained || late_between, $sformatf(
+                  "split read: %s, STATE_UNSENT read in cycles %0d to %0d returned %0d, which no order of A, B and the grants%s gives",
+                  run.name, run.read_setup, run.read_complete, value, times_text(t_b)));
+      expect_true(!late_between, $sformatf(
+                  "split read: %s, STATE_UNSENT read in cycles %0d to %0d returned %0d, A less %0d grants without B, though grant %0d has TIME B's take + %0d (grants%s, LENGTH@TIME from B's take)",
+                  run.name, run.read_setup, run.read_complete, value, between, between,
+                  between > 0 ? seen_time[between - 1] - t_b : 0, times_text(t_b)));
+      if (!explained && !late_between) read_unexplained[placement]++;
+    end
+
+    // Count the sample with the model's verdict
+    mismatch = frb_cc_model_errors() + score.errors != errors_before;
+    read_samples[placement]++;
+    if (between > 0) read_between[placement]++;
+    if (late_between) read_violations[placement]++;
+    if (grant_bad) read_grant_violations[placement]++;
+    if (mismatch) read_mismatched[placement]++;
+    $display("[%0d] split read %s %s, %s: A at B - %0d, B at tick - %0d, grants%s (from B's take)%s%s%s",
+             now(), run.name, text_if(placement == 0, "away from the tick", "before the tick"),
+             run.read_set ? $sformatf("read set up at A + %0d", offset) : "no read",
+             t_b - run.taken[0], tau - t_b, times_text(t_b),
+             run.read_set ? $sformatf(", read in B + %0d to B + %0d returned %0d", run.read_setup - t_b,
+                                      run.read_complete - t_b, run.read_data) : "",
+             text_if(late_between, ", B missing after a grant at or after B + 8"),
+             text_if(mismatch, ", model mismatch"));
+  endtask
+
+  // One sample of case 3: a held flow near its top takes n doorbells one
+  // cycle apart, each of which is checked on its own because every tail of
+  // the run would overflow, or because the other flow's doorbells sit
+  // between them (layout 1 after each, layout 2 after every third). Bytes:
+  // pattern 0 small ones and a last that overflows, 1 all overflowing, 2
+  // one that reaches the top and one-byte ones after it. The first doorbell
+  // is due lead cycles before the flow's tick, or away from every tick when
+  // lead is negative. BUSY is polled from the disable on, or first read
+  // just past the bound so that no earlier read takes a slot of the flow.
+  // Margin is how far past the bound the last read that showed BUSY was
+  // set up.
+  task busy_sample(int f, int g, int paths, int lead, bit after, int n, int pattern, int layout, bit late,
+                   output longint margin, output bit judged);
+    frb_cc_tb_flow fl = score.flow[f];
+    frb_cc_tb_run run = new();
+    int run_flows[3] = '{f, g, g};
+    logic [31:0] data, status;
+    bit slverr, done;
+    longint setup, first, bound, span;
+    longint drops_before;
+    longint last_queued = -1;
+    longint last_busy = -1;
+    longint first_setup = -1;
+    int last_own = 0;
+    string pattern_text = "";
+    string place_text = lead < 0 ? "away from the tick" : $sformatf("%0d cycles before the tick", lead);
+
+    // Hold the flow near its top, each path an MSS in debt at one rate unit
+    begin
+      longint start = now();
+      configure(f, paths, 1, 64, paths);
+      enable(f);
+      fl.frozen = 1;
+      doorbell(f, 64 * paths);
+      while (fl.grants < paths && now() - start < 2000) cycles(1);
+      expect_true(fl.grants == paths, $sformatf("split BUSY: flow %0d made %0d of its %0d first grants", f,
+                                                fl.grants, paths));
+    end
+    run.start = TOP - SPLIT_ROOM;
+    doorbell(f, run.start);
+    wait_streams_idle();
+    cycles(40);
+    read_state(f, 0, REG_STATE_UNSENT, data);
+    expect_true(longint'(data) == run.start, $sformatf("split BUSY: STATE_UNSENT %0d before the run, expected %0d",
+                                                       data, run.start));
+    write_expect(REG_IRQ_STATUS, 32'h7, 0, "clear IRQ_STATUS");
+    read_value(REG_CNT_DOORBELL_DROPS, data);
+    drops_before = longint'(data);
+
+    // Build the run, split by the other flow when asked
+    for (int i = 0; i < n; i++) begin
+      longint b;
+      case (pattern)
+        0: b = i == n - 1 ? TOP : 100 + i;
+        1: b = 32'h8000_0000;
+        default: b = i == 0 ? SPLIT_ROOM : 1;
+      endcase
+      add_doorbell(run, 0, b, 1);
+      if (i < n - 1 && (layout == 1 || (layout == 2 && i % 3 == 2))) pattern_text = {pattern_text, "AB"};
+      else pattern_text = {pattern_text, "A"};
+    end
+    if (layout > 0) begin
+      interleave(run, pattern_text, 2000);
+      foreach (run.gap[i]) if (i > 0) run.gap[i] = 1;
+    end
+    foreach (run.letter[i]) if (run.letter[i] == 0) last_own = i;
+    run.name = $sformatf("%s, pattern %0d, K = %0d", pattern_text, pattern, paths);
+    if (!after) begin
+      run.cut = 1;
+      run.action_index = last_own;
+      run.action_offset = 0;
+    end
+    span = planned_cycle(run, 0, run.bytes.size() - 1);
+    if (lead >= 0) first = score.next_tick(f, now() + 40 + lead) - lead;
+    else first = quiet_start(now() + 10, int'(span) + 80);
+    perform_run(run, run_flows, first);
+    if (after) begin
+      disable_flow(f);
+      run.cut_cycle = fl.disable_cycle;
+    end
+    settle(run);
+    foreach (run.letter[i]) if (run.letter[i] == 0 && run.taken_fate[i] != 1) last_queued = run.taken[i];
+    bound = max2(run.cut_cycle, last_queued + DB_WINDOW) + 32;
+
+    // Poll BUSY until it falls
+    if (late) wait_until(bound + 1);
+    do begin
+      apb.transfer(0, flow_reg(f, REG_FLOW_STATUS), '0, 4'h0, status, slverr, done, setup);
+      if (status[STATUS_BUSY_BIT]) last_busy = setup;
+      if (first_setup < 0) first_setup = setup;
+    end while (status[STATUS_BUSY_BIT] && now() < run.cut_cycle + SPLIT_POLL_LIMIT);
+    expect_true(!status[STATUS_BUSY_BIT], $sformatf("split BUSY: %s, flow %0d still BUSY %0d cycles after its disable",
+                                                    run.name, f, SPLIT_POLL_LIMIT));
+    expect_true(!late || first_setup == bound + 1, $sformatf(
+                "split BUSY: %s, first FLOW_STATUS read set up in %0d, planned %0d", run.name, first_setup,
+                bound + 1));
+    judged = !status[STATUS_BUSY_BIT] && (!late || first_setup == bound + 1);
+    margin = last_busy < 0 ? -999 : last_busy - bound;
+    expect_true(last_busy <= bound, $sformatf(
+                "split BUSY: %s %s, disabled in cycle %0d, last doorbell queued in %0d: FLOW_STATUS set up in %0d, %0d cycles after the disable and %0d after the bound (disable and window D, plus 32), reads BUSY:%s",
+                run.name, place_text, run.cut_cycle, last_queued, last_busy, last_busy - run.cut_cycle,
+                last_busy - bound, run_text(run, run.taken[0])));
+    busy_last_text = $sformatf("%s %s, disabled %s, BUSY read %0d cycles after the disable", run.name, place_text,
+                               text_if(after, "after the last doorbell", "with the last doorbell due"),
+                               last_busy - run.cut_cycle);
+
+    // Check the drops, the interrupt and the unsent bytes in order
+    read_value(REG_CNT_DOORBELL_DROPS, data);
+    expect_true(longint'(data) - drops_before == run.drops, $sformatf(
+                "split BUSY: %s, CNT_DOORBELL_DROPS rose by %0d, %0d drops planned", run.name,
+                longint'(data) - drops_before, run.drops));
+    read_expect(REG_IRQ_STATUS, 32'(run.drops > 0), 32'h1, {"split BUSY: ", run.name, ": IRQ_STATUS"});
+    read_state(f, 0, REG_STATE_UNSENT, data);
+    expect_true(longint'(data) == run.final_unsent && fl.unsent() == run.final_unsent, $sformatf(
+                "split BUSY: %s, STATE_UNSENT %0d after the disable, scoreboard %0d, planned %0d", run.name,
+                data, fl.unsent(), run.final_unsent));
+    foreach (run.fate[i])
+      if (run.letter[i] == 0)
+        expect_true(run.taken_fate[i] == run.fate[i], $sformatf(
+                    "split BUSY: %s, scoreboard gave doorbell %0d fate %0d, planned %0d", run.name, i,
+                    run.taken_fate[i], run.fate[i]));
+    $display("[%0d] split BUSY: %s %s, disabled %s in cycle %0d, last doorbell queued %0d cycles before, %s BUSY read set up %0d cycles after the disable (bound %0d)%s:%s",
+             now(), run.name, place_text,
+             text_if(after, "after the last doorbell", "with the last doorbell due"), run.cut_cycle,
+             run.cut_cycle - last_queued, text_if(late, "first read past the bound, last", "polled, last"),
+             last_busy < 0 ? -1 : last_busy - run.cut_cycle, bound - run.cut_cycle,
+             text_if(last_busy > bound, ", over"), run_text(run, run.taken[0]));
+  endtask
+
+  task test_runs_split();
+    int top_flow = 17;
+    int read_flow = 7;
+    int read_other = 40;
+    int busy_flow = 12;
+    int busy_other = 45;
+    longint a_sizes[SPLIT_PAIRS] = '{'h800, 'h800, 'h800, 'hC00};
+    longint b_sizes[SPLIT_PAIRS] = '{'h9F4, 'h800, 'hBFF, 'h7FF};
+    int offsets[13] = '{-99, -1, 0, 1, 2, 3, 4, 5, 6, 7, 8, 9, 10};
+    string placements[3] = '{"away from the tick", "B 1 cycle before the tick", "B 3 cycles before the tick"};
+    int top_planned = 0;
+    int read_planned = 0;
+    int busy_planned = 0;
+    string layouts[3] = '{"one flow", "the other flow after each", "the other flow after every third"};
+    logic [31:0] data;
+    bit unplaced = 0;
+    score.log_grants = 1;
+    set_param(REG_PERIOD, 10);
+    set_param(REG_RATE_MIN, 1);
+
+    // Case 1: A and B near the top with a whole-MSS grant beside them
+    $display("[%0d] case 1: A and B taken before the tick of flow %0d with %0h unsent, K = 1, MSS %0d",
+             now(), top_flow, SPLIT_BASE, SPLIT_MSS);
+    set_param(REG_BURST, SPLIT_BURST);
+    configure(top_flow, 1, 1, SPLIT_MSS, SPLIT_RATE);
+    read_value(REG_CNT_DOORBELL_DROPS, data);
+    top_drops = longint'(data);
+    for (int l = 0; l < SPLIT_LEADS; l++)
+      for (int gap = 1; gap <= 2; gap++)
+        for (int pair = 0; pair < SPLIT_PAIRS; pair++) begin
+          int lead = SPLIT_LEAD_MAX - l;
+          int delta_low = gap - lead + DB_WINDOW;
+          for (int delta = delta_low; delta <= SPLIT_DELTA_MAX; delta++) begin
+            bit placed = 0;
+            if (pair > 0 && delta != delta_low && delta != 8) continue;
+            top_planned++;
+            for (int attempt = 0; attempt < 2 && !placed; attempt++)
+              top_sample(top_flow, lead, gap, delta, pair, a_sizes[pair], b_sizes[pair], placed);
+            if (!placed) unplaced = 1;
+          end
+          if (pair == SPLIT_PAIRS - 1)
+            $display("[%0d] case 1: A at tick - %0d, B %0d later done, %0d samples, %0d violations so far",
+                     now(), lead, gap, top_samples, top_violations);
+        end
+    set_param(REG_BURST, BURST_RESET);
+
+    // Case 2: a run split by another flow, read in flight
+    $display("[%0d] case 2: A(%0d) X(%0d) B(%0d) with a read of STATE_UNSENT", now(), read_flow,
+             read_other, read_flow);
+    start_flow(read_flow, 1, 1, SPLIT_READ_MSS, 'hFFFFF);
+    start_flow(read_other, 1, 1, SPLIT_READ_MSS, 'hFFFFF);
+
+    // Let the model report case 1 before case 2 counts its mismatches. It
+    // holds its checks until a later grant, so one grant is made here.
+    begin
+      longint t;
+      doorbell(read_other, 100);
+      next_grant(read_other, t);
+      cycles(300);
+    end
+    for (int placement = 0; placement < 3; placement++) begin
+      for (int gap_x = 1; gap_x <= GAP_MAX; gap_x++)
+        for (int gap_b = 1; gap_b <= GAP_MAX; gap_b++)
+          foreach (offsets[k]) begin
+            read_planned++;
+            read_sample(read_flow, read_other, placement, gap_x, gap_b, offsets[k]);
+          end
+      $display("[%0d] case 2, %s: %0d samples, %0d reads between a grant and B, %0d with that grant at or after B's take + 8",
+               now(), placements[placement], read_samples[placement], read_between[placement],
+               read_violations[placement]);
+    end
+    disable_flow(read_flow);
+    disable_flow(read_other);
+    wait_not_busy(read_flow, 2000);
+    wait_not_busy(read_other, 2000);
+
+    // Case 3: BUSY after a disable behind doorbells applied one by one
+    $display("[%0d] case 3: held flow %0d near its top, other flow %0d", now(), busy_flow, busy_other);
+    start_flow(busy_other, 1, 1, SPLIT_READ_MSS, 'hFFFFF);
+    for (int layout = 0; layout < 3; layout++)
+      for (int late = 0; late < 2; late++) begin
+        for (int placement = 0; placement < 2; placement++)
+          for (int after = 0; after < 2; after++)
+            for (int n = 4; n <= LENGTH_MAX; n++)
+              for (int pattern = 0; pattern < 3; pattern++) begin
+                longint margin;
+                bit judged;
+                busy_planned++;
+                busy_sample(busy_flow, busy_other, 1, placement == 1 ? 3 : -1, after, n, pattern, layout, late,
+                            margin, judged);
+                busy_samples[layout][late]++;
+                if (judged) busy_judged[layout][late]++;
+                if (margin > 0) busy_violations[layout][late]++;
+                if (margin > busy_worst[layout][late]) begin
+                  busy_worst[layout][late] = margin;
+                  busy_worst_text[layout][late] = busy_last_text;
+                end
+              end
+        $display("[%0d] case 3, %s, %s: %0d samples, %0d over the bound", now(), layouts[layout],
+                 text_if(late, "first read past the bound", "polled from the disable"), busy_samples[layout][late],
+                 busy_violations[layout][late]);
+      end
+
+    // Sweep the flow's tick through the drain of a full queue
+    for (int k = 0; k < 2; k++) begin
+      for (int after = 0; after < 2; after++)
+        for (int lead = 3; lead <= 36; lead++) begin
+          longint margin;
+          bit judged;
+          busy_planned++;
+          busy_sample(busy_flow, busy_other, k == 0 ? 1 : 4, lead, after, LENGTH_MAX, 1, 0, 1, margin, judged);
+          drain_samples[k]++;
+          if (judged) drain_judged[k]++;
+          if (margin > 0) drain_violations[k]++;
+          if (margin > drain_worst[k]) begin
+            drain_worst[k] = margin;
+            drain_worst_text[k] = busy_last_text;
+          end
+        end
+      $display("[%0d] case 3, tick inside the drain, K = %0d: %0d samples, %0d over the bound", now(),
+               k == 0 ? 1 : 4, drain_samples[k], drain_violations[k]);
+    end
+    disable_flow(busy_other);
+    wait_not_busy(busy_other, 2000);
+
+    // Print the figures of each case
+    $display("[%0d] case 1, near the top: %0d samples (%0d retaken after a missed eligible cycle), %0d violations",
+             now(), top_samples, top_misplaced, top_violations);
+    for (int l = 0; l < SPLIT_LEADS; l++)
+      for (int gap = 1; gap <= 2; gap++)
+        $display("[%0d] case 1, A at tick - %0d, B %0d later: %0d samples, %0d with B applied after a grant", now(),
+                 SPLIT_LEAD_MAX - l, gap, top_placed[l][gap], top_hits[l][gap]);
+    for (int pair = 0; pair < SPLIT_PAIRS; pair++)
+      $display("[%0d] case 1, A %0h and B %0h: %0d samples with B applied after a grant", now(), a_sizes[pair],
+               b_sizes[pair], top_pair_hits[pair]);
+    if (top_violations > 0)
+      $display("[%0d] case 1: B applied after a grant with the eligible cycle from tick + %0d to tick + %0d, that grant at TIME tick + %0d to tick + %0d",
+               now(), top_hit_delta_low, top_hit_delta_high, top_first_low, top_first_high);
+    for (int placement = 0; placement < 3; placement++)
+      $display("[%0d] case 2, %s: %0d samples, %0d reads between a grant and B, %0d of them after a grant at or after B's take + 8 (latest %0d cycles past it), %0d grant LENGTH violations, %0d unexplained reads, %0d samples with a model mismatch",
+               now(), placements[placement], read_samples[placement], read_between[placement],
+               read_violations[placement], read_worst[placement], read_grant_violations[placement],
+               read_unexplained[placement], read_mismatched[placement]);
+    for (int layout = 0; layout < 3; layout++)
+      for (int late = 0; late < 2; late++)
+        $display("[%0d] case 3, %s, %s: %0d samples, %0d judged, %0d with BUSY read after the bound%s",
+                 now(), layouts[layout], text_if(late, "first read past the bound", "polled from the disable"),
+                 busy_samples[layout][late], busy_judged[layout][late], busy_violations[layout][late],
+                 busy_violations[layout][late] == 0 ? "" :
+                 $sformatf(", worst %0d cycles past it (%s)", busy_worst[layout][late], busy_worst_text[layout][late]));
+    for (int k = 0; k < 2; k++)
+      $display("[%0d] case 3, tick inside the drain, K = %0d, first read past the bound: %0d samples, %0d judged, %0d with BUSY read after the bound%s",
+               now(), k == 0 ? 1 : 4, drain_samples[k], drain_judged[k], drain_violations[k],
+               drain_violations[k] == 0 ? "" :
+               $sformatf(", worst %0d cycles past it (%s)", drain_worst[k], drain_worst_text[k]));
+    score.log_grants = 0;
+    final_check();
+
+    // Fail a plan that did not run
+    expect_true(!unplaced && top_samples == top_planned, $sformatf(
+                "case 1: %0d of %0d samples placed", top_samples, top_planned));
+    expect_true(read_samples[0] + read_samples[1] + read_samples[2] == read_planned, $sformatf(
+                "case 2: %0d of %0d samples run", read_samples[0] + read_samples[1] + read_samples[2],
+                read_planned));
+    expect_true(read_between[1] + read_between[2] > 0,
+                "case 2: no read before the tick fell between a grant and B's application");
+    begin
+      int judged = 0;
+      foreach (busy_judged[i, j]) judged += busy_judged[i][j];
+      foreach (drain_judged[k]) judged += drain_judged[k];
+      expect_true(judged == busy_planned, $sformatf("case 3: %0d of %0d samples judged", judged, busy_planned));
+    end
+  endtask
+
   task run(string name);
     case (name)
       "cc_doorbell_runs_overflow", "cc_doorbell_runs_mixed", "cc_doorbell_runs_random",
-          "cc_doorbell_runs_busy", "cc_doorbell_runs_order": begin
+          "cc_doorbell_runs_busy", "cc_doorbell_runs_order", "cc_doorbell_runs_split": begin
         test_name = name;
         start_up();
         $display("[%0d] %s starts", now(), name);
@@ -1561,6 +2183,7 @@ class frb_cc_tb_runs extends frb_cc_tb_mutant;
         else if (name == "cc_doorbell_runs_mixed") test_runs_mixed();
         else if (name == "cc_doorbell_runs_busy") test_runs_busy();
         else if (name == "cc_doorbell_runs_order") test_runs_order();
+        else if (name == "cc_doorbell_runs_split") test_runs_split();
         else begin
           min_checks = 2000;
           test_runs_random();

@@ -160,6 +160,13 @@ class frb_cc_tb_score;
   int door_log_flow[$];
   int door_log_fate[$];
 
+  // Grants as shown, kept only while a test sets log_grants
+  bit log_grants;
+  longint grant_log_time[$];
+  int grant_log_flow[$];
+  longint grant_log_length[$];
+  longint grant_log_sequence[$];
+
   function new();
     for (int f = 0; f < FLOWS; f++) flow[f] = new(f);
     if (!$value$plusargs("trace_flow=%d", trace_flow)) trace_flow = -1;
@@ -201,6 +208,10 @@ class frb_cc_tb_score;
     door_log_cycle.delete();
     door_log_flow.delete();
     door_log_fate.delete();
+    grant_log_time.delete();
+    grant_log_flow.delete();
+    grant_log_length.delete();
+    grant_log_sequence.delete();
     foreach (latency_armed[f]) latency_armed[f] = 0;
     foreach (watch_armed[f]) watch_armed[f] = 0;
   endfunction
@@ -364,6 +375,12 @@ class frb_cc_tb_score;
     grants_shown++;
     grant_shown_at = shown;
     last_grant_flow = f;
+    if (log_grants) begin
+      grant_log_time.push_back(t);
+      grant_log_flow.push_back(f);
+      grant_log_length.push_back(length);
+      grant_log_sequence.push_back(byte_sequence);
+    end
 
     // Order and timing of every grant
     expect_true(t < shown, {what, ": TIME not before the cycle it shows"});

@@ -126,7 +126,9 @@ module tb_cc;
   initial begin
     longint limit;
     longint total = 0;
+    int error_limit;
     if (!$value$plusargs("max_cycles=%d", limit)) limit = 1500000;
+    if (!$value$plusargs("error_limit=%d", error_limit)) error_limit = ERROR_LIMIT;
     forever begin
       @(posedge clk);
       total++;
@@ -138,7 +140,7 @@ module tb_cc;
         $error("watchdog: test ran past %0d cycles", limit);
         $finish;
       end
-      if (env != null && env.total_errors() > ERROR_LIMIT) begin
+      if (env != null && env.total_errors() > error_limit) begin
         $error("stopping after %0d errors", env.total_errors());
         $finish;
       end
