@@ -869,11 +869,10 @@ latency and grant-show budgets. The findings are G1 to G6.
        grants nothing. The first grant comes from the second doorbell's own
        pass, 26 cycles after the first doorbell (K + 25 in general).
      - medium
-     - None yet. A pass would have to apply every doorbell of its flow that
-       the window requires, with an overflow check for each. The miss is
-       listed in the README's known issues.
+     - Fixed by the change in section Doorbell runs, whose pass applies the
+       doorbells of its flow queued behind the head together with the head.
      - ``cc_latency_pair``: pairs of doorbells of one flow around its tick,
-       listed as a known failure.
+       each first grant within 24 cycles (worst 22).
    * - G2
      - The refresh pass applies a doorbell of exactly one MSS, is not
        settled because a second doorbell of 2^32 - 500 bytes waits behind it,
@@ -918,3 +917,83 @@ latency and grant-show budgets. The findings are G1 to G6.
        order, counts from the grant's ``TIME`` with ``gr_tready`` high from
        then on.
      - The grant checker's ``a_gr_show_bound`` in every test of the engine.
+
+Doorbell runs
+-------------
+
+Doorbells of one flow that queued behind a head that could not enter at once
+(the flow locked for its tick, or the slot taken by an age refresh, an
+access or an attempt) each got a pass of their own, about seven cycles
+apart, and every pass but the last was unsettled. The first grant of n such
+doorbells came 22 + 7(n - 1) cycles after the first at K = 4, and a run of
+64 took up to 463 cycles. The intake now reports the run of the head's flow
+right behind the head, and the pass that takes the head applies the run with
+it when no doorbell of the run can overflow. The plan of the change was
+given, with the requirements and the engine's interface and architecture,
+to a reviewer who had no part in it and did not read the RTL. The reviewer
+worked the arithmetic of a run against one-by-one application, the doorbell
+window for passes that apply a run and for those that do not, the run's
+removal against pops, pushes, a full queue, the refresh pass, disables and
+reset, the link bits, the pending flags and ``BUSY``, and the latency of runs
+beside the tick and beside an age refresh. The findings are W1 to W4.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 27 25
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - W1
+     - The unsent bytes (32 bits) plus a run's sum (34 bits) need 35 bits.
+       With 2^31 unsent bytes and four doorbells of 0xF000_0000 bytes
+       taken before the tick, a 34-bit sum wraps to 0x4000_0000, the run is
+       applied, and four doorbells that must each be dropped are taken.
+     - high
+     - The pass adds the low 32 bits of the run's sum to the unsent bytes
+       and applies the run only when neither the carry nor the sum's top
+       bits are set. The pipeline checker's ``a_absorb_when_fits`` asserts
+       with wide arithmetic that a run is applied exactly when it fits.
+     - ``cc_doorbell_runs_overflow``: runs whose sum with the backlog wraps
+       34 bits must drop every doorbell. It fails on the 34-bit form.
+   * - W2
+     - A pass that does not apply every doorbell behind the head (the run
+       would take the unsent bytes past 2^32 - 1, or another flow's
+       doorbell splits it) is unsettled and may still grant a whole MSS.
+       Such a grant can come before an older doorbell of its flow is
+       applied, so that doorbell's overflow check and a ``STATE_UNSENT``
+       read in flight can differ from the window's order.
+     - low
+     - None. It is the case of row G2, now reached only near 2^32 unsent
+       bytes or with another flow's doorbell between. Listed in the
+       README's known issues.
+     - ``cc_doorbell_runs_split``, listed as a known failure: near 2^32 a
+       later doorbell is taken where it must be dropped, and a read shows a
+       grant without a doorbell that its window requires.
+   * - W3
+     - A doorbell taken while a pass of its own flow is in the pipeline,
+       14 to 8 cycles before the flow's tick, can enter only after that
+       pass writes back, when the flow is already locked for its tick. It
+       waits for the refresh pass, and its first grant comes K + 24 cycles
+       after it (K + 25 behind a register read of the flow).
+     - medium
+     - None. The lock and the pass length leave no free cycle, and only a
+       bypass from a pass's write-back to the next read would close the
+       gap. Listed in the README's known issues.
+     - ``cc_latency_behind_pass``, listed as a known failure: 28 cycles
+       behind a doorbell and 29 behind a read at K = 4.
+   * - W4
+     - The plan let only a doorbell pass remove the run, which leaves the
+       refresh pass's case at 22 + 7(n - 1) cycles, and the architecture
+       kept a doorbell pending until it entered the pipeline, which a
+       doorbell of a run never does.
+     - low
+     - A doorbell pass and a refresh pass that takes the head both apply
+       the run, and a doorbell is pending through the cycle it leaves the
+       queue (*Fribourg-LLC congestion-control engine architecture*,
+       sections Doorbell intake and Doorbell window).
+     - ``cc_latency_runs``: runs of 2 to 8 and of 64 doorbells at every
+       offset from the tick, worst first grant 22 cycles. Cover point
+       ``c_run_settles``.
