@@ -13,12 +13,14 @@ multipath congestion-control and pacing engine (section Congestion-control
 engine). They share only the generic FIFO, RAM wrappers and arbiter with the
 cache and with each other.
 
-This is release 1.2.1. It contains the three blocks with every feature
-below. Section Release 1.2.1 says what changed since release 1.2 and how it
-was checked, section Release 1.2 how the congestion-control engine was signed
-off, section Release 1.1 how the reduction engine was and section Release 1.0
-how the cache was, and each says which checks were not run or did not pass.
-The RTL of the reduction engine is the same as in release 1.1.
+This is release 1.2.2. It contains the three blocks with every feature
+below. Section Release 1.2.2 says what changed since release 1.2.1 and how it
+was checked, section Release 1.2.1 what changed since release 1.2, section
+Release 1.2 how the congestion-control engine was signed off, section Release
+1.1 how the reduction engine was and section Release 1.0 how the cache was,
+and each says which checks were not run or did not pass. The RTL of the
+reduction engine is the same as in release 1.1, and that of the cache as in
+release 1.2.1.
 
 ```
  s0_axi ─► ingress 0 ─ tracker 0 ─┐              ┌─ slice 0 ─┐
@@ -89,6 +91,58 @@ when any of them fails.
 The tools behind each step and their versions are described in
 `tools/README.rst`.
 
+## Release 1.2.2
+
+Release 1.2.2 repairs the congestion-control engine's grant latency for
+several doorbells of one flow and corrects one field of the cache's
+specification. It adds no feature.
+
+* The doorbell intake reports the doorbells of the head's flow queued right
+  behind the head, and the pass that takes the head applies them with it
+  when none of them can take the unsent bytes past 2^32 - 1
+  (*Fribourg-LLC congestion-control engine architecture*, section Doorbell
+  window). Runs of 2 to 8 doorbells and of 64, 1 to 8 cycles apart, get
+  their first grant within 22 cycles at every offset from 12 cycles before
+  to 8 cycles after the flow's tick, and within 10 beside a disabled flow's
+  age refresh (`cc_latency_runs`, which reached 463 cycles before the
+  repair). `cc_latency_pair` passes and has left the known failures. New
+  tests of runs against overflow, order, `BUSY`, other flows' doorbells and
+  random bursts (`cc_doorbell_runs_*`) pass, and two of them,
+  `cc_doorbell_runs_busy` and `cc_doorbell_runs_order`, failed before the
+  repair.
+* A review of the change found that a run's sum lost its carry, which was
+  fixed before the sign-off runs and is covered by
+  `cc_doorbell_runs_overflow`. It also found two cases that the change
+  leaves, each shown by a test that fails and is listed: a whole-MSS grant
+  ahead of a doorbell that its pass did not apply (`cc_doorbell_runs_split`)
+  and a doorbell taken behind a pass of its own flow shortly before its tick
+  (`cc_latency_behind_pass`, 28 and 29 cycles at K = 4). See Known issues
+  and *Fribourg-LLC design review*, section Doorbell runs.
+* *Fribourg-LLC interface*, section SKETCH_CTRL, now says that a clear of
+  `ENABLE` drops a digest that waits for slot `NEXT`.
+
+Each check below was run on the RTL of this release, and the
+continuous-integration run was made on a fresh clone with an empty HOME. The
+commits after it change only documents.
+
+| Check | Make target | Result |
+|---|---|---|
+| Continuous integration, empty HOME | `.ci/run` | passes: lint, elab, 100 test bugs (96 killed, 4 waived), 19 formal checks, coverage of the three blocks and 301 tests in both simulators (596 of 602 runs pass, `top_fill_bandwidth`, `cc_latency_behind_pass` and `cc_doorbell_runs_split` fail as listed), in 15 min on 8 cores |
+| Synthesis of the congestion-control engine, flop limit and timing estimate | `make synth-cc` | passes: 5,631 flops, layout estimate +5.2 ps |
+| Netlist tests of the engine and known outputs from an unknown start | `make gls-cc` | passes, 37 of 37 tests |
+| Layout of the whole engine, both corners, routing and DRC | `make pnr-cc` | passes, at the first attempt |
+| Equivalence of the routed engine with its RTL | `make pnr-cc` | proved |
+
+These checks were not run or did not pass:
+
+* `cc_latency_behind_pass` and `cc_doorbell_runs_split` fail, as listed in
+  `dv/known_failures.txt`, and are not in the engine's netlist test list.
+* The cache's and the reduction engine's synthesis, netlist tests and
+  layouts were not run again, because their RTL did not change.
+* The protocol models (`make model`) were not run again. They do not model
+  the congestion-control engine.
+* The routed netlists have not been simulated.
+
 ## Release 1.2.1
 
 Release 1.2.1 repairs a fault of the cache and a missed target of the
@@ -107,7 +161,8 @@ feature.
   doorbell of its own flow that waits at the head of the intake, so one
   doorbell meets the 24-cycle grant latency at every offset from its flow's
   tick (worst 22 cycles, `cc_latency`, which now sweeps every offset). Two
-  doorbells of one flow beside its tick still miss it (see Known issues).
+  doorbells of one flow beside its tick still missed it in this release,
+  which release 1.2.2 repairs.
   The new timing left the random tests without a grant inside a disable's
   window, so `cc_disable_window` now disables a flow at every offset from 0
   to 15 cycles after a grant's `TIME`.
@@ -443,13 +498,15 @@ model, because it keeps no coherence or link protocol.
 |---|---|---|---|
 | Grant rate, sixteen ready flows, fixed mode, rates at the top, MSS 64, doorbells and feedback each every eight cycles | at least one grant every two cycles | 0.922 grants a cycle (`cc_perf_many`) | `make test` |
 | Grant rate, one flow alone | at least one grant every eight cycles | one every 7.07 cycles at K = 4 and 7.02 at K = 1 (`cc_perf_one`) | `make test` |
-| Pacing, 64 flows of four paths at mixed rates in fixed mode, 100,000 cycles | each path at least 99% of rate x interval, and below rate x interval + burst + MSS over any interval | lowest path 100.03%, least room under the bound 95 bytes (`cc_perf_pacing`) | `make test` |
+| Pacing, 64 flows of four paths at mixed rates in fixed mode, 100,000 cycles | each path at least 99% of rate x interval, and below rate x interval + burst + MSS over any interval | lowest path 100.00%, least room under the bound 95 bytes (`cc_perf_pacing`) | `make test` |
 | Grant latency, engine idle, doorbell taken to `gr_tvalid`, one doorbell at every offset from its flow's tick | at most 24 cycles | 22 cycles, the worst of 20,520 doorbells, at K = 4 seven cycles before the tick (`cc_latency`) | `make test` |
-| Grant latency, two doorbells of one flow 1 to 4 cycles apart beside its tick | at most 24 cycles | 29 cycles at K = 4, 26 at K = 1 (`cc_latency_pair`, fails) | `make test` |
-| Flops outside macros | under 6,000 | 5,584 | `make synth-cc` |
-| Worst setup slack at 400 MHz, slow corner, synthesis layout estimate | not negative | +12.1 ps | `make synth-cc` |
-| Line and branch coverage of `rtl/cc/` | at least 90% | 100% of 334 lines (3 waived), 99.7% of 342 branches (the byte counter's saturation is not reached) | `make coverage` |
-| Cover points of the engine's test plan | every one hit | 40 of 40 hit | `make coverage` |
+| Grant latency, two doorbells of one flow 1 to 4 cycles apart beside its tick | at most 24 cycles | 22 cycles at K = 4 (`cc_latency_pair`) | `make test` |
+| Grant latency, first doorbell of runs of 2 to 8 and of 64 doorbells of one flow 1 to 8 cycles apart, from 12 cycles before to 8 after its tick, and beside a disabled flow's age refresh | at most 24 cycles | 22 cycles at K = 4 over 8,064 runs, 10 beside the age refresh (`cc_latency_runs`) | `make test` |
+| Grant latency, a doorbell taken while a pass of its own flow is in the pipeline, 16 to 6 cycles before its tick | at most 24 cycles | 28 cycles behind a doorbell and 29 behind a register read, at K = 4 (`cc_latency_behind_pass`, fails) | `make test` |
+| Flops outside macros | under 6,000 | 5,631 | `make synth-cc` |
+| Worst setup slack at 400 MHz, slow corner, synthesis layout estimate | not negative | +5.2 ps | `make synth-cc` |
+| Line and branch coverage of `rtl/cc/` | at least 90% | 100% of 343 lines (3 waived), 99.7% of 360 branches (the byte counter's saturation is not reached) | `make coverage` |
+| Cover points of the engine's test plan | every one hit | 43 of 43 hit | `make coverage` |
 | Formal proofs of the engine at small sizes | every one proved, none bounded or undecided | 5 of 5 proved by k-induction: `cc_tick`, `cc_grant_legal`, `cc_progress`, `cc_ready`, `cc_interlock` | `make formal` |
 | Deliberate test bugs of the engine | every one killed, at most two waived | 28 of 30 killed, 2 survived and waived (rows 73 and 80, reasons in `dv/mutants/waivers.txt`) | `make mutants` |
 
@@ -466,24 +523,24 @@ engine's own clock. The reset is not timed to the flops, and the SDC file
 gives the reason, while its paths to `db_tready` and `fb_tready` are timed.
 You can run the steps alone with `make pnr-cc-synth`, `make pnr-cc-flow`,
 `make pnr-cc-check` and `make pnr-cc-eq`. `make gls-cc` runs every test of
-`dv/cc/tests.txt` but `cc_latency_pair`, a listed failure, on the
-synthesized netlist.
+`dv/cc/tests.txt` but the listed failures `cc_latency_behind_pass` and
+`cc_doorbell_runs_split` on the synthesized netlist.
 
 | Measure | Limit or target | Result | Make target |
 |---|---|---|---|
-| Core area | none set | 16,138 µm² (127.2 x 126.9 µm) | `make pnr-cc` |
-| Utilization of the core by cells and macros | none set | 52.3% (5,400 µm² of cells, 3,043 µm² of macros) | `make pnr-cc` |
-| Standard cells, without fill, tap and end cells | none set | 38,881, of which 1,003 are hold buffers | `make pnr-cc` |
+| Core area | none set | 16,344 µm² (128.0 x 127.7 µm) | `make pnr-cc` |
+| Utilization of the core by cells and macros | none set | 52.0% (5,462 µm² of cells, 3,043 µm² of macros) | `make pnr-cc` |
+| Standard cells, without fill, tap and end cells | none set | 39,216, of which 847 are hold buffers | `make pnr-cc` |
 | Macros | none set | 13 `fakeregfile_64x64` | `make pnr-cc` |
-| Setup slack, slow corner (WC), worst and total | not negative | +78.7 ps, 0 ps | `make pnr-cc` |
-| Hold slack, slow corner (WC), worst and total | not negative | +66.9 ps, 0 ps | `make pnr-cc` |
-| Setup slack, fast corner (BC), worst and total | not negative | +339.1 ps, 0 ps | `make pnr-cc` |
-| Hold slack, fast corner (BC), worst and total | not negative | +21.5 ps, 0 ps | `make pnr-cc` |
+| Setup slack, slow corner (WC), worst and total | not negative | +165.9 ps, 0 ps | `make pnr-cc` |
+| Hold slack, slow corner (WC), worst and total | not negative | +65.7 ps, 0 ps | `make pnr-cc` |
+| Setup slack, fast corner (BC), worst and total | not negative | +343.7 ps, 0 ps | `make pnr-cc` |
+| Hold slack, fast corner (BC), worst and total | not negative | +15.3 ps, 0 ps | `make pnr-cc` |
 | Router DRC violations | none | 0 | `make pnr-cc` |
-| Unrouted nets | none | 0 of 42,349 signal nets | `make pnr-cc` |
+| Unrouted nets | none | 0 of 42,761 signal nets | `make pnr-cc` |
 | Equivalence of the routed netlist with the RTL | proved | proved | `make pnr-cc` |
-| Run time of the flow, 3 cores of a shared 8-core machine | none set | 151 s | `make pnr-cc` |
-| Netlist tests passing, and unknown control outputs in and after reset | every one, none | 29 of 29, none (35,167 cells) | `make gls-cc` |
+| Run time of the flow, 3 cores of a shared 8-core machine | none set | 64 s | `make pnr-cc` |
+| Netlist tests passing, and unknown control outputs in and after reset | every one, none | 37 of 37, none (35,734 cells) | `make gls-cc` |
 
 ## Known issues
 
@@ -515,14 +572,14 @@ synthesized netlist.
 - Reduction engine: the rule that an enable clears `CLEAN` of the overlapping jobs cannot be seen at the ports, because a job can be enabled only while it is clean, and the CLEAR that made it clean has already cleared the overlapping jobs.
 - Reduction engine: the slot protocol model leaves out the CLEAR walk, enable and disable, malformed packets, N = 1 and other slots, and the accumulator model leaves out the packet buffer, the lane arithmetic, slots beyond 0 to 2 and version 1 of slots 1 and 2 (a model with slots 0 to 3 passed in 354 s, over the five-minute limit) (*Fribourg-LLC reduction engine protocol models*).
 - Reduction engine: no cover point shows a backlog draining at full rate, which only `reduce_backlog_drain` and `reduce_accum_rate` measure. The count of reads that meet a queued write of their bank in `reduce_accum_random_*` is derived from the op stream, not seen in the design, and its floor of 3 is low.
-- Congestion-control engine: attempts of a flow are held while a doorbell of the flow waits in the intake, which is what bounds the doorbell window. A flow that gets a doorbell every six cycles or so can therefore go more than a hundred cycles without a grant (121 cycles were seen in `cc_smoke`), and is then served only by its doorbells' own passes. The plan sets no figure for this case, and `cc_smoke` counts a flow as ready again only eight cycles after its last doorbell.
-- Congestion-control engine: a doorbell pass or a tick's refresh pass whose queue head has waited may still grant a whole MSS, which is the same with or without later doorbells. Within one MSS of 2^32 unsent bytes, such a grant can come before an older doorbell of its flow is applied, and that doorbell's overflow drop can then differ from the order the model assumes. No test reaches unsent counts that high under traffic.
-- Congestion-control engine: `cc_latency_pair` fails. When two doorbells of one flow are taken 1 to 4 cycles apart, the first 7 down to 7 - K cycles before the flow's tick, the tick's refresh pass applies the first but is not settled, because the second waits behind it, and the first grant comes from the second doorbell's own pass: 18 + K + d cycles after the first doorbell, up to 29 cycles at K = 4 against the specification's 24. A pass would have to apply every doorbell of its flow that the window requires, each with its own overflow check, to meet it. One doorbell alone meets the figure at every offset (`cc_latency`).
-- Congestion-control engine: a refresh pass counts every doorbell queued behind the head, of any flow, when it judges whether it is settled, so a doorbell of another flow in the queue can delay a grant of the tick's flow to that doorbell's own pass. The latency figure leaves other flows' traffic out. After the refresh pass takes a doorbell that was held, the next doorbell at the head gives up one turn to a grant attempt.
+- Congestion-control engine: attempts of a flow are held while a doorbell of the flow waits in the intake, which is what bounds the doorbell window, so a flow that gets doorbells often is served by its doorbells' own passes. For one flow alone the specification's grant latency covers this case, and runs of its doorbells meet it (`cc_latency_runs`). When other flows' doorbells lie between its own, the latency figure's condition does not hold and the plan sets no figure. Release 1.2 was seen to leave such a flow 121 cycles without a grant in `cc_smoke`, which was not measured again, and `cc_smoke` counts a flow as ready again only eight cycles after its last doorbell.
+- Congestion-control engine: `cc_doorbell_runs_split` fails. A pass that applies the doorbell at the head of the intake but not a later one of its flow, because their sum would take the unsent bytes past 2^32 - 1 or another flow's doorbell lies between them, is not settled but may still grant a whole MSS, and that grant's `TIME` can be past the later doorbell's window. Near 2^32 unsent bytes the later doorbell is then taken where the specification drops it (69 of 145 samples), and a `STATE_UNSENT` read can show the grant without a doorbell that its window requires (176 of 216 reads beside the tick). `FLOW_STATUS` polled from a disable behind such doorbells showed `BUSY` one cycle past the test's bound in 14 of 60 runs. The grants' lengths and sequences are the same either way.
+- Congestion-control engine: `cc_latency_behind_pass` fails. A doorbell taken while a pass of its own flow that began 14 or fewer cycles before the flow's tick is still in the pipeline can enter only after that pass writes back, when the flow is locked for its tick, and waits for the tick's refresh pass. Its first grant comes K + 24 cycles after it behind an earlier doorbell and K + 25 behind a register read of the flow, 28 and 29 cycles at K = 4 against the specification's 24. Only a bypass from a pass's write-back to the next read of the flow would close the gap. The first doorbell of a run meets the figure at every offset (`cc_latency_runs`).
+- Congestion-control engine: a doorbell or refresh pass counts every doorbell queued behind the head and its run, of any flow, when it judges whether it is settled, so a doorbell of another flow in the queue can delay a grant of the tick's flow to a later pass. The latency figure leaves other flows' traffic out. After the refresh pass takes a doorbell that was held, the next doorbell at the head gives up one turn to a grant attempt.
 - Congestion-control engine: two deliberate test bugs are waived. Row 73 changes the reset value of a flop that is read only after it has been loaded, which was argued by reading, not proved by the equivalence checker. Row 80 delays an enable beside a running tick by one cycle, within the interface's bound, so no test judged by the specification can see it; it is not equivalent.
-- Congestion-control engine: the byte counter's saturation at 2^26 - 1 is not reached by any test (one branch of 342).
+- Congestion-control engine: the byte counter's saturation at 2^26 - 1 is not reached by any test (one branch of 360).
 - Congestion-control engine: the model cannot check that a grant decided four cycles or more before a disable completes actually leaves, nor the round-robin order. It accepts either value of a counter or interrupt bit for 64 cycles after its event, so the rule that an event meeting a clearing write keeps the bit set is only partly checked. The 32-bit time counter's wrap is exercised in the unit testbenches of the tick walker and the scheduler only.
 - Congestion-control engine: the pacing test opens each path's 100,000-cycle window at the path's first grant. With a window at an arbitrary start, the slowest paths (about 13 grants in the window) would read about 97% even when paced exactly.
 - Congestion-control engine: the formal proofs restate the checkers' assertions as immediate assertions in their wrappers, because the proof front end does not read the checkers' concurrent assertions, and the match was checked by reading. The refill arithmetic (`a_refill` and `a_take` of the refill checker) is not proved: its k-induction ran out of time at 400 s with two solvers. `cc_interlock` cuts the flow-state RAMs out, so every read is free except that a row's path count is legal.
-- Congestion-control engine: the synthesis layout estimate leaves +12.1 ps at 400 MHz. Before wide nets are buffered, synthesis reports -127.7 ps, on the path from the event pipeline's reciprocal register through the eligibility wait's multiplier.
-- Congestion-control engine: `db_tready` and `fb_tready` follow `rst_n` directly so that they are high in cycle 0, which puts a timed path from the reset port to two outputs. Recovery and removal at the engine's flops are not checked, and the routed netlist has not been simulated: the netlist tests run the synthesized netlist without delays. The 50 ps early input delay costs about 1,000 hold buffers, and the real margins depend on the logic beside the engine. Sign-off relies on the router's DRC count.
+- Congestion-control engine: the synthesis layout estimate leaves +5.2 ps at 400 MHz. Before wide nets are buffered, synthesis reports -156.2 ps, on the path from the APB address input through the register block's access decode to its held flags.
+- Congestion-control engine: `db_tready` and `fb_tready` follow `rst_n` directly so that they are high in cycle 0, which puts a timed path from the reset port to two outputs. Recovery and removal at the engine's flops are not checked, and the routed netlist has not been simulated: the netlist tests run the synthesized netlist without delays. The 50 ps early input delay costs about 850 hold buffers, and the real margins depend on the logic beside the engine. Sign-off relies on the router's DRC count.
