@@ -21,19 +21,36 @@ class frb_cc_tb_corner extends frb_cc_tb_directed;
     t = score.flow[f].last_grant_time;
   endtask
 
+  // Read FLOW_STATUS back to back until BUSY falls or cycle stop_at has
+  // passed, keeping each read's setup cycle and value
+  task poll_flow_status(int f, longint stop_at, output longint setups[$], output logic [31:0] values[$]);
+    logic [31:0] data;
+    bit slverr, done;
+    longint setup;
+    setups.delete();
+    values.delete();
+    do begin
+      apb.transfer(0, flow_reg(f, REG_FLOW_STATUS), '0, 4'h0, data, slverr, done, setup);
+      setups.push_back(setup);
+      values.push_back(data);
+    end while (data[STATUS_BUSY_BIT] && now() < stop_at);
+  endtask
+
+  // Setup cycle of the last read that showed BUSY, or -1
+  function longint last_busy_setup(longint setups[$], logic [31:0] values[$]);
+    longint last = -1;
+    foreach (values[i]) if (values[i][STATUS_BUSY_BIT]) last = setups[i];
+    return last;
+  endfunction
+
   // Poll FLOW_STATUS of a disabled flow until BUSY falls. No read set up
   // more than 32 cycles after the flow's last grant left may show BUSY.
   task poll_until_idle(int f, longint disabled_at, int limit, output longint idle_setup);
     longint setups[$];
     logic [31:0] values[$];
     logic [31:0] data;
-    bit slverr, done;
-    longint setup;
-    do begin
-      apb.transfer(0, flow_reg(f, REG_FLOW_STATUS), '0, 4'h0, data, slverr, done, setup);
-      setups.push_back(setup);
-      values.push_back(data);
-    end while (data[STATUS_BUSY_BIT] && now() < disabled_at + limit);
+    poll_flow_status(f, disabled_at + limit, setups, values);
+    data = values[$];
     expect_true(!data[STATUS_BUSY_BIT], $sformatf("flow %0d still BUSY %0d cycles after its disable",
                                                   f, limit));
     foreach (setups[i])

@@ -1400,10 +1400,11 @@ class frb_cc_tb_runs extends frb_cc_tb_mutant;
           frb_cc_tb_run run = new();
           frb_cc_tb_flow fl = score.flow[f];
           logic [31:0] status;
-          bit slverr, done;
-          longint setup, first, bound, disabled;
+          logic [31:0] values[$];
+          longint setups[$];
+          longint first, bound, disabled;
           longint last_kept = -1;
-          longint last_busy = -1;
+          longint last_busy;
           longint start = now();
 
           // Hold the flow after its first grant
@@ -1434,10 +1435,9 @@ class frb_cc_tb_runs extends frb_cc_tb_mutant;
           bound = max2(disabled, last_kept + DB_WINDOW) + 32;
 
           // Poll BUSY until it falls
-          do begin
-            apb.transfer(0, flow_reg(f, REG_FLOW_STATUS), '0, 4'h0, status, slverr, done, setup);
-            if (status[STATUS_BUSY_BIT]) last_busy = setup;
-          end while (status[STATUS_BUSY_BIT] && now() < disabled + 2000);
+          poll_flow_status(f, disabled + 2000, setups, values);
+          status = values[$];
+          last_busy = last_busy_setup(setups, values);
           expect_true(!status[STATUS_BUSY_BIT], $sformatf("%s: flow %0d still BUSY 2000 cycles after its disable",
                                                           run.name, f));
           judged++;
@@ -1886,12 +1886,13 @@ class frb_cc_tb_runs extends frb_cc_tb_mutant;
     frb_cc_tb_run run = new();
     int run_flows[3] = '{f, g, g};
     logic [31:0] data, status;
-    bit slverr, done;
-    longint setup, first, bound, span;
+    logic [31:0] values[$];
+    longint setups[$];
+    longint first, bound, span;
     longint drops_before;
     longint last_queued = -1;
-    longint last_busy = -1;
-    longint first_setup = -1;
+    longint last_busy;
+    longint first_setup;
     int last_own = 0;
     string pattern_text = "";
     string place_text = lead < 0 ? "away from the tick" : $sformatf("%0d cycles before the tick", lead);
@@ -1955,11 +1956,10 @@ class frb_cc_tb_runs extends frb_cc_tb_mutant;
 
     // Poll BUSY until it falls
     if (late) wait_until(bound + 1);
-    do begin
-      apb.transfer(0, flow_reg(f, REG_FLOW_STATUS), '0, 4'h0, status, slverr, done, setup);
-      if (status[STATUS_BUSY_BIT]) last_busy = setup;
-      if (first_setup < 0) first_setup = setup;
-    end while (status[STATUS_BUSY_BIT] && now() < run.cut_cycle + SPLIT_POLL_LIMIT);
+    poll_flow_status(f, run.cut_cycle + SPLIT_POLL_LIMIT, setups, values);
+    status = values[$];
+    last_busy = last_busy_setup(setups, values);
+    first_setup = setups[0];
     expect_true(!status[STATUS_BUSY_BIT], $sformatf("split BUSY: %s, flow %0d still BUSY %0d cycles after its disable",
                                                     run.name, f, SPLIT_POLL_LIMIT));
     expect_true(!late || first_setup == bound + 1, $sformatf(
