@@ -15,10 +15,9 @@ module frb_fv_cc_interlock
     input access_t                       regs_pipe_access,
     input logic                          doorbell_pipe_valid,
     input doorbell_t                     doorbell_pipe_entry,
-    input logic                          doorbell_pipe_alone,
-    input logic          [ DB_RUN_W-1:0] doorbell_pipe_run,
+    input logic                          doorbell_pipe_run,
     input logic    [DB_RUN_BYTES_W-1:0] doorbell_pipe_run_bytes,
-    input logic                          doorbell_pipe_run_whole,
+    input logic          [    FLOWS-1:0] doorbell_pending,
     input logic                          sched_pipe_attempt_valid,
     input logic          [   FLOW_W-1:0] sched_pipe_attempt_flow,
     input logic          [    FLOWS-1:0] sched_busy,
@@ -39,7 +38,7 @@ module frb_fv_cc_interlock
   logic                pipe_regs_tick_active;
   logic                pipe_regs_overflow_drop;
   logic                pipe_doorbell_ready;
-  logic [ DB_RUN_W-1:0] pipe_doorbell_absorb;
+  logic                pipe_doorbell_absorb;
   logic                pipe_sched_attempt_ready;
   logic [   FLOWS-1:0] sched_enabled;
   logic                pipe_sched_update_valid;

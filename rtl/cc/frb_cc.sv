@@ -34,11 +34,9 @@ module frb_cc
   logic                           doorbell_pipe_valid;
   logic                           pipe_doorbell_ready;
   doorbell_t                      doorbell_pipe_entry;
-  logic                           doorbell_pipe_alone;
-  logic    [      DB_RUN_W-1:0]   doorbell_pipe_run;
+  logic                           doorbell_pipe_run;
   logic    [DB_RUN_BYTES_W-1:0]   doorbell_pipe_run_bytes;
-  logic                           doorbell_pipe_run_whole;
-  logic    [      DB_RUN_W-1:0]   pipe_doorbell_absorb;
+  logic                           pipe_doorbell_absorb;
   logic    [         FLOWS-1:0]   doorbell_sched_pending;
   logic                           doorbell_regs_taken;
   logic                           doorbell_regs_drop;
@@ -99,10 +97,8 @@ module frb_cc
       .doorbell_pipe_valid   (doorbell_pipe_valid),
       .pipe_doorbell_ready   (pipe_doorbell_ready),
       .doorbell_pipe_entry   (doorbell_pipe_entry),
-      .doorbell_pipe_alone   (doorbell_pipe_alone),
       .doorbell_pipe_run     (doorbell_pipe_run),
       .doorbell_pipe_run_bytes(doorbell_pipe_run_bytes),
-      .doorbell_pipe_run_whole(doorbell_pipe_run_whole),
       .pipe_doorbell_absorb  (pipe_doorbell_absorb),
       .doorbell_sched_pending(doorbell_sched_pending),
       .doorbell_regs_taken   (doorbell_regs_taken),
@@ -186,11 +182,10 @@ module frb_cc
       .doorbell_pipe_valid      (doorbell_pipe_valid),
       .pipe_doorbell_ready      (pipe_doorbell_ready),
       .doorbell_pipe_entry      (doorbell_pipe_entry),
-      .doorbell_pipe_alone      (doorbell_pipe_alone),
       .doorbell_pipe_run        (doorbell_pipe_run),
       .doorbell_pipe_run_bytes  (doorbell_pipe_run_bytes),
-      .doorbell_pipe_run_whole  (doorbell_pipe_run_whole),
       .pipe_doorbell_absorb     (pipe_doorbell_absorb),
+      .doorbell_pending         (doorbell_sched_pending),
       .sched_pipe_attempt_valid (sched_pipe_attempt_valid),
       .pipe_sched_attempt_ready (pipe_sched_attempt_ready),
       .sched_pipe_attempt_flow  (sched_pipe_attempt_flow),

@@ -27,11 +27,10 @@ module frb_cc_pipe
     input  logic                             doorbell_pipe_valid,
     output logic                             pipe_doorbell_ready,
     input  doorbell_t                        doorbell_pipe_entry,
-    input  logic                             doorbell_pipe_alone,
-    input  logic          [  DB_RUN_W-1:0]   doorbell_pipe_run,
+    input  logic                             doorbell_pipe_run,
     input  logic          [DB_RUN_BYTES_W-1:0] doorbell_pipe_run_bytes,
-    input  logic                             doorbell_pipe_run_whole,
-    output logic          [  DB_RUN_W-1:0]   pipe_doorbell_absorb,
+    output logic                             pipe_doorbell_absorb,
+    input  logic          [     FLOWS-1:0]   doorbell_pending,
     input  logic                             sched_pipe_attempt_valid,
     output logic                             pipe_sched_attempt_ready,
     input  logic          [    FLOW_W-1:0]   sched_pipe_attempt_flow,
@@ -127,9 +126,8 @@ module frb_cc_pipe
   logic                              overflow_s1;
   logic                              applied_s1;
   logic     [UNSENT_W-1:0]           bytes_s1_q;
-  logic     [DB_RUN_W-1:0]           run_s1_q;
+  logic                              run_s1_q;
   logic     [DB_RUN_BYTES_W-1:0]     run_bytes_s1_q;
-  logic                              run_whole_s1_q;
   logic     [UNSENT_W:0]             run_sum_s1;
   logic                              run_fits_s1;
   logic                              absorb_s1;
@@ -148,7 +146,6 @@ module frb_cc_pipe
   logic     [SEQ_W-1:0]              sequence_s3_q;
   logic                              applied_s3_q;
   logic     [MSS_W-1:0]              length_s3_q;
-  logic                              full_s3_q;
   logic     [PATH_W-1:0]             lane_s3_q;
   logic                              lane_up_s3_q;
   logic     [RATE_W-1:0]             lane_rate_s3_q;
@@ -281,7 +278,8 @@ module frb_cc_pipe
       .access_open             (access_open),
       .doorbell_pipe_valid     (doorbell_pipe_valid),
       .doorbell_flow           (doorbell_pipe_entry.flow),
-      .doorbell_pipe_alone     (doorbell_pipe_alone),
+      .doorbell_pipe_run       (doorbell_pipe_run),
+      .doorbell_pending        (doorbell_pending),
       .sched_pipe_attempt_valid(sched_pipe_attempt_valid),
       .sched_pipe_attempt_flow (sched_pipe_attempt_flow),
       .grant_pipe_credit       (grant_pipe_credit),
@@ -316,15 +314,14 @@ module frb_cc_pipe
     if (doorbell_pipe_valid && pipe_doorbell_ready) begin
       bytes_s1_q     <= doorbell_pipe_entry.bytes;
       run_bytes_s1_q <= doorbell_pipe_run_bytes;
-      run_whole_s1_q <= doorbell_pipe_run_whole;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      run_s1_q <= '0;
+      run_s1_q <= 1'b0;
     end else begin
-      run_s1_q <= (doorbell_pipe_valid && pipe_doorbell_ready) ? doorbell_pipe_run : '0;
+      run_s1_q <= doorbell_pipe_valid && pipe_doorbell_ready && doorbell_pipe_run;
     end
   end
 
@@ -341,10 +338,10 @@ module frb_cc_pipe
     end
   end
 
-  // A pass that applies its doorbell's whole queue is settled from S2 on
+  // A pass that applies its doorbell's run is settled from S2 on
   always_comb begin
     ctl_s1 = ctl_q[1];
-    ctl_s1.settled = ctl_q[1].settled || (absorb_s1 && run_whole_s1_q);
+    ctl_s1.settled = ctl_q[1].settled || absorb_s1;
   end
 
   always_ff @(posedge clk) begin
@@ -420,14 +417,15 @@ module frb_cc_pipe
 
   // Apply a doorbell unless it overflows the unsent bytes. Apply the run of
   // its flow behind it too when none of them can overflow, which is the same
-  // as applying them one by one; otherwise the run waits for its own passes.
+  // as applying them one by one. Otherwise the run waits for its own passes,
+  // and this pass decides no grant.
   assign unsent_sum_s1 = {1'b0, seq_rd.unsent} + {1'b0, bytes_s1_q};
   assign overflow_s1 = unsent_sum_s1[UNSENT_W];
   assign applied_s1 = ctl_q[1].doorbell && !overflow_s1;
   assign run_sum_s1 = {1'b0, seq_rd.unsent} + {1'b0, run_bytes_s1_q[UNSENT_W-1:0]};
   assign run_fits_s1 = (run_bytes_s1_q[DB_RUN_BYTES_W-1:UNSENT_W] == '0) && !run_sum_s1[UNSENT_W];
-  assign absorb_s1 = valid_q[1] && ctl_q[1].doorbell && (run_s1_q != '0) && run_fits_s1;
-  assign pipe_doorbell_absorb = absorb_s1 ? run_s1_q : '0;
+  assign absorb_s1 = valid_q[1] && ctl_q[1].doorbell && run_s1_q && run_fits_s1;
+  assign pipe_doorbell_absorb = absorb_s1;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -462,7 +460,6 @@ module frb_cc_pipe
       sequence_s3_q  <= sequence_s2_q;
       applied_s3_q   <= applied_s2_q;
       length_s3_q    <= length_s2;
-      full_s3_q      <= length_s2 == mss_s2_q;
       lane_s3_q      <= lane_s2_q;
       lane_up_s3_q   <= lane_up_s2_q;
       lane_rate_s3_q <= lane_rate_s2_q;
@@ -492,12 +489,11 @@ module frb_cc_pipe
   );
 
   // Decide the grant in S3, checking the enable two cycles after the stamp.
-  // An unsettled doorbell or refresh pass still grants a full segment,
-  // because doorbells that the window would require only add bytes, and a
-  // grant of MSS bytes is the same with or without them.
+  // An unsettled pass grants nothing, because a doorbell that the window
+  // requires in its grant is still queued.
   assign path_rd = path_row_t'(path_rdata);
   assign grant_s3 = decides_stage[DECIDE_STAGE] && ctl_q[DECIDE_STAGE].reserved &&
-      (ctl_q[DECIDE_STAGE].settled || full_s3_q) && sched_enabled[ctl_q[DECIDE_STAGE].flow] &&
+      ctl_q[DECIDE_STAGE].settled && sched_enabled[ctl_q[DECIDE_STAGE].flow] &&
       (length_s3_q != '0) && any_eligible_s3;
 
   // Send a tick's or an enable's path to the rate datapath. The refilled

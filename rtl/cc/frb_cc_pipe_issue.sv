@@ -20,7 +20,8 @@ module frb_cc_pipe_issue
     input  logic                 access_open,
     input  logic                 doorbell_pipe_valid,
     input  logic [ FLOW_W-1:0]   doorbell_flow,
-    input  logic                 doorbell_pipe_alone,
+    input  logic                 doorbell_pipe_run,
+    input  logic [  FLOWS-1:0]   doorbell_pending,
     input  logic                 sched_pipe_attempt_valid,
     input  logic [ FLOW_W-1:0]   sched_pipe_attempt_flow,
     input  logic                 grant_pipe_credit,
@@ -40,14 +41,6 @@ module frb_cc_pipe_issue
   // A tick's refresh pass reads the row once its last path is written
   localparam int REFRESH_GAP = WRITE_STAGE;
   localparam int COUNT_W = 4;
-
-  // Doorbell and refresh passes bypass the scheduler's pending check. Their
-  // grant is settled when no doorbell is queued behind the head, which the
-  // pass applies if it is of the pass's flow, or when the head has not waited
-  // for the last DB_QUEUE_DEPTH cycles. Either way the queue holds no doorbell
-  // old enough for the doorbell window to require it in the grant.
-  localparam int QUIET = DB_QUEUE_DEPTH;
-  localparam int QUIET_W = $clog2(QUIET + 1);
 
   // An enable's four slots must end before a tick that its lock announces
   localparam int LOCK_AGE_MAX = TICK_LEAD - PATHS;
@@ -75,8 +68,7 @@ module frb_cc_pipe_issue
   logic                 turn_doorbell_q;
   logic                 doorbell_held_q;
   logic                 doorbell_turn;
-  logic [QUIET_W-1:0]   doorbell_quiet_q;
-  logic                 doorbell_settled;
+  logic                 refresh_settled;
 
   // A flow is free when it is outside the pipeline and not locked for its tick
   function automatic logic flow_free(input logic [FLOW_W-1:0] flow, input logic [FLOWS-1:0] held,
@@ -109,6 +101,12 @@ module frb_cc_pipe_issue
   assign doorbell_refresh = refresh_slot && !enable_running_q && doorbell_pipe_valid &&
       (doorbell_flow == tick_flow_q);
 
+  // Doorbell and refresh passes bypass the scheduler's pending check, so they
+  // may decide a grant only when the queue holds no doorbell of their flow
+  // that they leave unapplied. A pass that takes the head is settled here when
+  // no other doorbell of the flow is queued, and in S1 when it applies them.
+  assign refresh_settled = doorbell_refresh ? !doorbell_pipe_run : !doorbell_pending[tick_flow_q];
+
   always_comb begin
     own_slot = tick_own || enable_running_q;
     own_ctl  = '{
@@ -135,7 +133,7 @@ module frb_cc_pipe_issue
           sub: '0,
           doorbell: doorbell_refresh,
           reserved: grant_pipe_credit,
-          settled: doorbell_settled
+          settled: refresh_settled
       };
     end
   end
@@ -196,19 +194,6 @@ module frb_cc_pipe_issue
     end
   end
 
-  // Count the cycles since the doorbell head last waited
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      doorbell_quiet_q <= '0;
-    end else if (doorbell_pipe_valid && !pipe_doorbell_ready) begin
-      doorbell_quiet_q <= '0;
-    end else if (doorbell_quiet_q != QUIET_W'(QUIET)) begin
-      doorbell_quiet_q <= doorbell_quiet_q + 1'b1;
-    end
-  end
-
-  assign doorbell_settled = doorbell_pipe_alone || (doorbell_quiet_q == QUIET_W'(QUIET));
-
   // Pick the event of this cycle
   always_comb begin
     take_s0 = 1'b1;
@@ -256,7 +241,7 @@ module frb_cc_pipe_issue
           sub: '0,
           doorbell: 1'b1,
           reserved: grant_pipe_credit,
-          settled: doorbell_settled
+          settled: !doorbell_pipe_run
       };
     end else if (attempt_take) begin
       ctl_s0 = '{
@@ -326,10 +311,6 @@ module frb_cc_pipe_issue
         enable_running_q <= 1'b0;
       end
     end
-  end
-
-  if (QUIET > DB_WINDOW - 2) begin : g_quiet_check
-    $error("frb_cc_pipe_issue needs a doorbell queue shorter than the doorbell window");
   end
 
   if (LOCK_AGE_MAX < 0) begin : g_lock_check

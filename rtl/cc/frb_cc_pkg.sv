@@ -64,8 +64,7 @@ package frb_cc_pkg;
 
   // Queues
   localparam int DB_QUEUE_DEPTH = 4;
-  localparam int DB_RUN_W = $clog2(DB_QUEUE_DEPTH);
-  localparam int DB_RUN_BYTES_W = UNSENT_W + DB_RUN_W;
+  localparam int DB_RUN_BYTES_W = UNSENT_W + $clog2(DB_QUEUE_DEPTH);
   localparam int GRANT_FIFO_DEPTH = 8;
   localparam int CREDIT_W = $clog2(GRANT_FIFO_DEPTH + 1);
 

@@ -64,13 +64,13 @@ module frb_cc_pipe_chk
     input logic         [PATH_W-1:0]           best_s3,
     input logic                                doorbell_s1,
     input logic                                absorb_s1,
-    input logic                                run_whole_s1,
     input logic                                settled_s1,
     input logic                                overflow_s1,
     input logic         [UNSENT_W-1:0]         unsent_s1,
-    input logic         [DB_RUN_W-1:0]         run_s1,
+    input logic                                run_s1,
     input logic         [DB_RUN_BYTES_W-1:0]   run_bytes_s1,
-    input logic         [DB_RUN_W-1:0]         pipe_doorbell_absorb
+    input logic                                pipe_doorbell_absorb,
+    input logic                                settled_s3
 );
 
   localparam int OUTSTANDING_W = $clog2(STAGES + 2);
@@ -286,15 +286,21 @@ module frb_cc_pipe_chk
 
   a_absorb_when_fits :
   assert property (@(posedge clk) disable iff (!rst_n)
-    doorbell_s1 && (run_s1 != '0) |->
+    doorbell_s1 && run_s1 |->
       absorb_s1 == ((64'(unsent_s1) + 64'(run_bytes_s1)) < 64'(1) << UNSENT_W));
 
   a_absorb_port :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    (pipe_doorbell_absorb != '0) == absorb_s1);
+  assert property (@(posedge clk) disable iff (!rst_n) pipe_doorbell_absorb == absorb_s1);
+
+  // Only a settled pass decides a grant
+  a_grant_settled :
+  assert property (@(posedge clk) disable iff (!rst_n) grant_s3 |-> settled_s3);
 
   c_run_settles :
-  cover property (@(posedge clk) disable iff (!rst_n) absorb_s1 && run_whole_s1 && !settled_s1);
+  cover property (@(posedge clk) disable iff (!rst_n) absorb_s1 && !settled_s1);
+
+  c_run_unsettled :
+  cover property (@(posedge clk) disable iff (!rst_n) doorbell_s1 && run_s1 && !absorb_s1);
 
   c_overflow_drop :
   cover property (@(posedge clk) disable iff (!rst_n) pipe_regs_overflow_drop);
@@ -371,11 +377,11 @@ bind frb_cc_pipe frb_cc_pipe_chk u_pipe_chk (
     .best_s3                 (best_s3),
     .doorbell_s1             (valid_q[1] && ctl_q[1].doorbell),
     .absorb_s1               (absorb_s1),
-    .run_whole_s1            (run_whole_s1_q),
     .settled_s1              (ctl_q[1].settled),
     .overflow_s1             (overflow_s1),
     .unsent_s1               (seq_rd.unsent),
     .run_s1                  (run_s1_q),
     .run_bytes_s1            (run_bytes_s1_q),
-    .pipe_doorbell_absorb    (pipe_doorbell_absorb)
+    .pipe_doorbell_absorb    (pipe_doorbell_absorb),
+    .settled_s3              (ctl_q[DECIDE_STAGE].settled)
 );
