@@ -15,8 +15,7 @@ module frb_fv_cc_interlock
     input access_t                       regs_pipe_access,
     input logic                          doorbell_pipe_valid,
     input doorbell_t                     doorbell_pipe_entry,
-    input logic                          doorbell_pipe_run,
-    input logic    [DB_RUN_BYTES_W-1:0] doorbell_pipe_run_bytes,
+    input logic [DB_QUEUE_DEPTH-1:1][UNSENT_W-1:0] doorbell_pipe_run_bytes,
     input logic          [    FLOWS-1:0] doorbell_pending,
     input logic                          sched_pipe_attempt_valid,
     input logic          [   FLOW_W-1:0] sched_pipe_attempt_flow,
@@ -36,9 +35,8 @@ module frb_fv_cc_interlock
   logic                pipe_regs_response_valid;
   response_t           pipe_regs_response;
   logic                pipe_regs_tick_active;
-  logic                pipe_regs_overflow_drop;
+  logic [DB_DROPS_W-1:0] pipe_regs_overflow_drops;
   logic                pipe_doorbell_ready;
-  logic                pipe_doorbell_absorb;
   logic                pipe_sched_attempt_ready;
   logic [   FLOWS-1:0] sched_enabled;
   logic                pipe_sched_update_valid;

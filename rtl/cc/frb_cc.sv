@@ -34,9 +34,7 @@ module frb_cc
   logic                           doorbell_pipe_valid;
   logic                           pipe_doorbell_ready;
   doorbell_t                      doorbell_pipe_entry;
-  logic                           doorbell_pipe_run;
-  logic    [DB_RUN_BYTES_W-1:0]   doorbell_pipe_run_bytes;
-  logic                           pipe_doorbell_absorb;
+  logic [DB_QUEUE_DEPTH-1:1][UNSENT_W-1:0] doorbell_pipe_run_bytes;
   logic    [         FLOWS-1:0]   doorbell_sched_pending;
   logic                           doorbell_regs_taken;
   logic                           doorbell_regs_drop;
@@ -71,7 +69,7 @@ module frb_cc
   logic                           pipe_regs_response_valid;
   response_t                      pipe_regs_response;
   logic                           pipe_regs_tick_active;
-  logic                           pipe_regs_overflow_drop;
+  logic    [    DB_DROPS_W-1:0]   pipe_regs_overflow_drops;
   logic                           pipe_rate_valid;
   rate_in_t                       pipe_rate_entry;
   logic                           rate_pipe_valid;
@@ -97,9 +95,7 @@ module frb_cc
       .doorbell_pipe_valid   (doorbell_pipe_valid),
       .pipe_doorbell_ready   (pipe_doorbell_ready),
       .doorbell_pipe_entry   (doorbell_pipe_entry),
-      .doorbell_pipe_run     (doorbell_pipe_run),
       .doorbell_pipe_run_bytes(doorbell_pipe_run_bytes),
-      .pipe_doorbell_absorb  (pipe_doorbell_absorb),
       .doorbell_sched_pending(doorbell_sched_pending),
       .doorbell_regs_taken   (doorbell_regs_taken),
       .doorbell_regs_drop    (doorbell_regs_drop)
@@ -178,13 +174,11 @@ module frb_cc
       .pipe_regs_response_valid (pipe_regs_response_valid),
       .pipe_regs_response       (pipe_regs_response),
       .pipe_regs_tick_active    (pipe_regs_tick_active),
-      .pipe_regs_overflow_drop  (pipe_regs_overflow_drop),
+      .pipe_regs_overflow_drops (pipe_regs_overflow_drops),
       .doorbell_pipe_valid      (doorbell_pipe_valid),
       .pipe_doorbell_ready      (pipe_doorbell_ready),
       .doorbell_pipe_entry      (doorbell_pipe_entry),
-      .doorbell_pipe_run        (doorbell_pipe_run),
       .doorbell_pipe_run_bytes  (doorbell_pipe_run_bytes),
-      .pipe_doorbell_absorb     (pipe_doorbell_absorb),
       .doorbell_pending         (doorbell_sched_pending),
       .sched_pipe_attempt_valid (sched_pipe_attempt_valid),
       .pipe_sched_attempt_ready (pipe_sched_attempt_ready),
@@ -267,7 +261,7 @@ module frb_cc
       .regs_sched_disable_flow (regs_sched_disable_flow),
       .doorbell_regs_taken     (doorbell_regs_taken),
       .doorbell_regs_drop      (doorbell_regs_drop),
-      .pipe_regs_overflow_drop (pipe_regs_overflow_drop),
+      .pipe_regs_overflow_drops(pipe_regs_overflow_drops),
       .feedback_regs_cnp       (feedback_regs_cnp),
       .feedback_regs_loss      (feedback_regs_loss),
       .feedback_regs_timeout   (feedback_regs_timeout),

@@ -3,23 +3,21 @@
 module frb_cc_doorbell
   import frb_cc_pkg::*;
 (
-    input  logic                           clk,
-    input  logic                           rst_n,
-    input  logic                           db_tvalid,
-    output logic                           db_tready,
+    input  logic                                            clk,
+    input  logic                                            rst_n,
+    input  logic                                            db_tvalid,
+    output logic                                            db_tready,
     /* verilator lint_off UNUSEDSIGNAL */  // reserved fields of the doorbell
-    input  logic      [          DB_W-1:0] db_tdata,
+    input  logic      [                           DB_W-1:0] db_tdata,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic      [         FLOWS-1:0] sched_enabled,
-    output logic                           doorbell_pipe_valid,
-    input  logic                           pipe_doorbell_ready,
-    output doorbell_t                      doorbell_pipe_entry,
-    output logic                           doorbell_pipe_run,
-    output logic      [DB_RUN_BYTES_W-1:0] doorbell_pipe_run_bytes,
-    input  logic                           pipe_doorbell_absorb,
-    output logic      [         FLOWS-1:0] doorbell_sched_pending,
-    output logic                           doorbell_regs_taken,
-    output logic                           doorbell_regs_drop
+    input  logic      [                          FLOWS-1:0] sched_enabled,
+    output logic                                            doorbell_pipe_valid,
+    input  logic                                            pipe_doorbell_ready,
+    output doorbell_t                                       doorbell_pipe_entry,
+    output logic      [DB_QUEUE_DEPTH-1:1][UNSENT_W-1:0]    doorbell_pipe_run_bytes,
+    output logic      [                          FLOWS-1:0] doorbell_sched_pending,
+    output logic                                            doorbell_regs_taken,
+    output logic                                            doorbell_regs_drop
 );
 
   localparam int COUNT_W = $clog2(DB_QUEUE_DEPTH + 1);
@@ -31,12 +29,10 @@ module frb_cc_doorbell
   logic                           pop;
   doorbell_t                      slots_q        [DB_QUEUE_DEPTH];
   logic      [DB_QUEUE_DEPTH-1:0] held_q;
-  logic      [DB_QUEUE_DEPTH-1:0] marked_q;
   logic      [DB_QUEUE_DEPTH-1:0] member;
   logic      [DB_QUEUE_DEPTH-1:0] leaving;
   doorbell_t                      slots_next     [DB_QUEUE_DEPTH];
   logic      [DB_QUEUE_DEPTH-1:0] held_next;
-  logic      [DB_QUEUE_DEPTH-1:0] marked_next;
   logic                           taken_q;
   logic                           drop_q;
 
@@ -58,41 +54,30 @@ module frb_cc_doorbell
   assign pop = held_q[0] && pipe_doorbell_ready;
 
   // Find the run, every doorbell of the head's flow behind the head, with
-  // other flows' doorbells between them or not
+  // other flows' doorbells between them or not. Its bytes go out by slot, so
+  // in arrival order, and zero where a slot holds another flow's doorbell.
   always_comb begin
     member = '0;
-    doorbell_pipe_run_bytes = DB_RUN_BYTES_W'(slots_q[0].bytes);
     for (int k = 1; k < DB_QUEUE_DEPTH; k++) begin
       member[k] = held_q[k] && (slots_q[k].flow == slots_q[0].flow);
-      if (member[k]) begin
-        doorbell_pipe_run_bytes = doorbell_pipe_run_bytes + DB_RUN_BYTES_W'(slots_q[k].bytes);
-      end
+      doorbell_pipe_run_bytes[k] = member[k] ? slots_q[k].bytes : '0;
     end
   end
 
-  assign doorbell_pipe_run = |member;
+  // Remove the head and its run together, since the pass that pops the head
+  // applies or drops them all
+  assign leaving = pop ? (member | DB_QUEUE_DEPTH'(1)) : '0;
 
-  // Remove the head on a pop, and the run marked at the last pop once the
-  // pipeline applied it. A pop of another flow's head can meet that removal,
-  // but never the run itself, whose flow is then held in the pipeline.
-  always_comb begin
-    leaving    = pipe_doorbell_absorb ? marked_q : '0;
-    leaving[0] = leaving[0] || pop;
-  end
-
-  // Close up the queue behind the leaving doorbells and append the new one.
-  // The run of a popped head stays marked for one cycle.
+  // Close up the queue behind the leaving doorbells and append the new one
   always_comb begin
     logic [COUNT_W-1:0] rank;
-    rank        = '0;
-    held_next   = '0;
-    marked_next = '0;
-    slots_next  = slots_q;
+    rank       = '0;
+    held_next  = '0;
+    slots_next = slots_q;
     for (int i = 0; i < DB_QUEUE_DEPTH; i++) begin
       if (held_q[i] && !leaving[i]) begin
-        slots_next[rank[COUNT_W-2:0]]  = slots_q[i];
-        held_next[rank[COUNT_W-2:0]]   = 1'b1;
-        marked_next[rank[COUNT_W-2:0]] = pop && member[i];
+        slots_next[rank[COUNT_W-2:0]] = slots_q[i];
+        held_next[rank[COUNT_W-2:0]]  = 1'b1;
         rank = rank + 1'b1;
       end
     end
@@ -104,11 +89,9 @@ module frb_cc_doorbell
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      held_q   <= '0;
-      marked_q <= '0;
+      held_q <= '0;
     end else begin
-      held_q   <= held_next;
-      marked_q <= marked_next;
+      held_q <= held_next;
     end
   end
 

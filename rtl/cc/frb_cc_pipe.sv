@@ -23,13 +23,11 @@ module frb_cc_pipe
     output logic                             pipe_regs_response_valid,
     output response_t                        pipe_regs_response,
     output logic                             pipe_regs_tick_active,
-    output logic                             pipe_regs_overflow_drop,
+    output logic          [DB_DROPS_W-1:0]   pipe_regs_overflow_drops,
     input  logic                             doorbell_pipe_valid,
     output logic                             pipe_doorbell_ready,
     input  doorbell_t                        doorbell_pipe_entry,
-    input  logic                             doorbell_pipe_run,
-    input  logic          [DB_RUN_BYTES_W-1:0] doorbell_pipe_run_bytes,
-    output logic                             pipe_doorbell_absorb,
+    input  logic [DB_QUEUE_DEPTH-1:1][UNSENT_W-1:0] doorbell_pipe_run_bytes,
     input  logic          [     FLOWS-1:0]   doorbell_pending,
     input  logic                             sched_pipe_attempt_valid,
     output logic                             pipe_sched_attempt_ready,
@@ -107,7 +105,6 @@ module frb_cc_pipe
   logic     [STAGES:1]               valid_q;
   ctl_t                              ctl_q        [STAGES:1];
   logic                              squash_s1;
-  ctl_t                              ctl_s1;
   logic     [STAGES:1]               access_stage;
   logic     [2:1]                    setup_stage;
   logic     [STAGES:1]               decides_stage;
@@ -122,17 +119,14 @@ module frb_cc_pipe
   logic     [PATHS-1:0][STAMP_W-1:0] stamp_s1;
   logic     [PATH_W-1:0]             lane_s1;
   logic     [SUM_W-1:0]              sum_up_s1;
-  logic     [UNSENT_W:0]             unsent_sum_s1;
-  logic                              overflow_s1;
-  logic                              applied_s1;
   logic     [UNSENT_W-1:0]           bytes_s1_q;
-  logic                              run_s1_q;
-  logic     [DB_RUN_BYTES_W-1:0]     run_bytes_s1_q;
-  logic     [UNSENT_W:0]             run_sum_s1;
-  logic                              run_fits_s1;
-  logic                              absorb_s1;
-  logic                              overflow_s2_q;
-  logic     [UNSENT_W-1:0]           unsent_s2_q;
+  logic     [DB_QUEUE_DEPTH-1:1][UNSENT_W-1:0] run_s1_q;
+  step_t                             head_step_s1;
+  step_t                             first_step_s1;
+  logic     [DB_DROPS_W-1:0]         drops_s1;
+  logic     [UNSENT_W-1:0]           room_s2_q;
+  logic     [DB_QUEUE_DEPTH-1:2][UNSENT_W-1:0] rest_s2_q;
+  logic     [DB_DROPS_W-1:0]         drops_s2_q;
   logic     [SEQ_W-1:0]              sequence_s2_q;
   logic                              applied_s2_q;
   logic     [MSS_W-1:0]              mss_s2_q;
@@ -141,6 +135,10 @@ module frb_cc_pipe
   logic     [RATE_W-1:0]             lane_rate_s2_q;
 
   // S2
+  logic     [UNSENT_W-1:0]           room_s2;
+  logic     [UNSENT_W-1:0]           unsent_s2;
+  logic     [DB_DROPS_W-1:0]         drops_s2;
+  logic     [DB_DROPS_W-1:0]         drops_s3_q;
   logic     [MSS_W-1:0]              length_s2;
   logic     [UNSENT_W-1:0]           unsent_s3_q;
   logic     [SEQ_W-1:0]              sequence_s3_q;
@@ -245,6 +243,14 @@ module frb_cc_pipe
     return PATH_W'(lane);
   endfunction
 
+  // Apply a doorbell when it fits in the room left, and drop it otherwise
+  function automatic step_t apply_doorbell(input logic [UNSENT_W-1:0] room,
+                                           input logic [UNSENT_W-1:0] bytes);
+    logic [UNSENT_W:0] left;
+    left = {1'b0, room} - {1'b0, bytes};
+    return left[UNSENT_W] ? '{drop: 1'b1, room: room} : '{drop: 1'b0, room: left[UNSENT_W-1:0]};
+  endfunction
+
   // Write every row once after reset
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -278,7 +284,6 @@ module frb_cc_pipe
       .access_open             (access_open),
       .doorbell_pipe_valid     (doorbell_pipe_valid),
       .doorbell_flow           (doorbell_pipe_entry.flow),
-      .doorbell_pipe_run       (doorbell_pipe_run),
       .doorbell_pending        (doorbell_pending),
       .sched_pipe_attempt_valid(sched_pipe_attempt_valid),
       .sched_pipe_attempt_flow (sched_pipe_attempt_flow),
@@ -308,20 +313,11 @@ module frb_cc_pipe
     end
   end
 
-  // Carry the doorbell's bytes, and the run of its flow queued behind it,
-  // to the sequence row
+  // Carry the doorbell's bytes, and those of its run, to the sequence row
   always_ff @(posedge clk) begin
     if (doorbell_pipe_valid && pipe_doorbell_ready) begin
-      bytes_s1_q     <= doorbell_pipe_entry.bytes;
-      run_bytes_s1_q <= doorbell_pipe_run_bytes;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      run_s1_q <= 1'b0;
-    end else begin
-      run_s1_q <= doorbell_pipe_valid && pipe_doorbell_ready && doorbell_pipe_run;
+      bytes_s1_q <= doorbell_pipe_entry.bytes;
+      run_s1_q   <= doorbell_pipe_run_bytes;
     end
   end
 
@@ -338,20 +334,11 @@ module frb_cc_pipe
     end
   end
 
-  // A pass that applies its doorbell's run is settled from S2 on
-  always_comb begin
-    ctl_s1 = ctl_q[1];
-    ctl_s1.settled = ctl_q[1].settled || absorb_s1;
-  end
-
   always_ff @(posedge clk) begin
     if (take_s0) begin
       ctl_q[1] <= ctl_s0;
     end
-    if (valid_q[1]) begin
-      ctl_q[2] <= ctl_s1;
-    end
-    for (int s = 3; s <= STAGES; s++) begin
+    for (int s = 2; s <= STAGES; s++) begin
       if (valid_q[s-1]) begin
         ctl_q[s] <= ctl_q[s-1];
       end
@@ -415,34 +402,20 @@ module frb_cc_pipe
     end
   end
 
-  // Apply a doorbell unless it overflows the unsent bytes. Apply the run of
-  // its flow behind it too when none of them can overflow, which is the same
-  // as applying them one by one. Otherwise the run waits for its own passes,
-  // and this pass decides no grant.
-  assign unsent_sum_s1 = {1'b0, seq_rd.unsent} + {1'b0, bytes_s1_q};
-  assign overflow_s1 = unsent_sum_s1[UNSENT_W];
-  assign applied_s1 = ctl_q[1].doorbell && !overflow_s1;
-  assign run_sum_s1 = {1'b0, seq_rd.unsent} + {1'b0, run_bytes_s1_q[UNSENT_W-1:0]};
-  assign run_fits_s1 = (run_bytes_s1_q[DB_RUN_BYTES_W-1:UNSENT_W] == '0) && !run_sum_s1[UNSENT_W];
-  assign absorb_s1 = valid_q[1] && ctl_q[1].doorbell && run_s1_q && run_fits_s1;
-  assign pipe_doorbell_absorb = absorb_s1;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      overflow_s2_q <= 1'b0;
-    end else begin
-      overflow_s2_q <= valid_q[1] && ctl_q[1].doorbell && overflow_s1;
-    end
-  end
-
-  assign pipe_regs_overflow_drop = overflow_s2_q;
+  // Apply the doorbell and then each doorbell of its run in arrival order,
+  // and drop one that would take the unsent bytes past 2^32 - 1. The room
+  // left below that limit is the complement of the unsent bytes. To keep the
+  // chain of subtractions short, S1 takes the head and the first run slot and
+  // S2 the rest. A slot of another flow carries zero bytes and changes nothing.
+  assign head_step_s1 = apply_doorbell(~seq_rd.unsent, bytes_s1_q);
+  assign first_step_s1 = apply_doorbell(head_step_s1.room, run_s1_q[1]);
+  assign drops_s1 = DB_DROPS_W'(head_step_s1.drop) + DB_DROPS_W'(first_step_s1.drop);
 
   always_ff @(posedge clk) begin
     if (valid_q[1]) begin
-      unsent_s2_q    <= absorb_s1 ? run_sum_s1[UNSENT_W-1:0] :
-                        applied_s1 ? unsent_sum_s1[UNSENT_W-1:0] : seq_rd.unsent;
+      room_s2_q      <= ctl_q[1].doorbell ? first_step_s1.room : ~seq_rd.unsent;
       sequence_s2_q  <= seq_rd.byte_sequence;
-      applied_s2_q   <= applied_s1;
+      applied_s2_q   <= ctl_q[1].doorbell;
       mss_s2_q       <= head_rd.settings.mss;
       lane_s2_q      <= lane_s1;
       lane_up_s2_q   <= up_s1[lane_s1];
@@ -450,13 +423,51 @@ module frb_cc_pipe
     end
   end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drops_s2_q <= '0;
+    end else begin
+      drops_s2_q <= (valid_q[1] && ctl_q[1].doorbell) ? drops_s1 : '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_q[1]) begin
+      rest_s2_q <= ctl_q[1].doorbell ? run_s1_q[DB_QUEUE_DEPTH-1:2] : '0;
+    end
+  end
+
+  // Apply the rest of the run in S2
+  always_comb begin
+    step_t step;
+    room_s2  = room_s2_q;
+    drops_s2 = drops_s2_q;
+    for (int k = 2; k < DB_QUEUE_DEPTH; k++) begin
+      step     = apply_doorbell(room_s2, rest_s2_q[k]);
+      room_s2  = step.room;
+      drops_s2 = drops_s2 + DB_DROPS_W'(step.drop);
+    end
+  end
+
+  assign unsent_s2 = ~room_s2;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drops_s3_q <= '0;
+    end else begin
+      drops_s3_q <= valid_q[2] ? drops_s2 : '0;
+    end
+  end
+
+  assign pipe_regs_overflow_drops = drops_s3_q;
+
   // Work out the grant's length in S2
-  assign length_s2 = ((unsent_s2_q[UNSENT_W-1:MSS_W] == '0) &&
-      (unsent_s2_q[MSS_W-1:0] < mss_s2_q)) ? unsent_s2_q[MSS_W-1:0] : mss_s2_q;
+  assign length_s2 = ((unsent_s2[UNSENT_W-1:MSS_W] == '0) &&
+      (unsent_s2[MSS_W-1:0] < mss_s2_q)) ? unsent_s2[MSS_W-1:0] : mss_s2_q;
 
   always_ff @(posedge clk) begin
     if (valid_q[2]) begin
-      unsent_s3_q    <= unsent_s2_q;
+      unsent_s3_q    <= unsent_s2;
       sequence_s3_q  <= sequence_s2_q;
       applied_s3_q   <= applied_s2_q;
       length_s3_q    <= length_s2;
@@ -489,8 +500,8 @@ module frb_cc_pipe
   );
 
   // Decide the grant in S3, checking the enable two cycles after the stamp.
-  // An unsettled pass grants nothing, because a doorbell that the window
-  // requires in its grant is still queued.
+  // An unsettled pass grants nothing, because a doorbell that the window may
+  // require in its grant is still queued.
   assign path_rd = path_row_t'(path_rdata);
   assign grant_s3 = decides_stage[DECIDE_STAGE] && ctl_q[DECIDE_STAGE].reserved &&
       ctl_q[DECIDE_STAGE].settled && sched_enabled[ctl_q[DECIDE_STAGE].flow] &&

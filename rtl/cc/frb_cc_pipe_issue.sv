@@ -20,7 +20,6 @@ module frb_cc_pipe_issue
     input  logic                 access_open,
     input  logic                 doorbell_pipe_valid,
     input  logic [ FLOW_W-1:0]   doorbell_flow,
-    input  logic                 doorbell_pipe_run,
     input  logic [  FLOWS-1:0]   doorbell_pending,
     input  logic                 sched_pipe_attempt_valid,
     input  logic [ FLOW_W-1:0]   sched_pipe_attempt_flow,
@@ -103,9 +102,10 @@ module frb_cc_pipe_issue
 
   // Doorbell and refresh passes bypass the scheduler's pending check, so they
   // may decide a grant only when the queue holds no doorbell of their flow
-  // that they leave unapplied. A pass that takes the head is settled here when
-  // no other doorbell of the flow is queued, and in S1 when it applies them.
-  assign refresh_settled = doorbell_refresh ? !doorbell_pipe_run : !doorbell_pending[tick_flow_q];
+  // that they leave unapplied. A pass that takes the head takes every
+  // doorbell of its flow with it, and a refresh pass that takes none must
+  // find none queued.
+  assign refresh_settled = doorbell_refresh || !doorbell_pending[tick_flow_q];
 
   always_comb begin
     own_slot = tick_own || enable_running_q;
@@ -241,7 +241,7 @@ module frb_cc_pipe_issue
           sub: '0,
           doorbell: 1'b1,
           reserved: grant_pipe_credit,
-          settled: !doorbell_pipe_run
+          settled: 1'b1
       };
     end else if (attempt_take) begin
       ctl_s0 = '{

@@ -62,6 +62,12 @@ package frb_cc_pipe_pkg;
 
   typedef path_state_t [PATHS-1:0] path_row_t;
 
+  // One doorbell applied to the room left below 2^32 unsent bytes
+  typedef struct packed {
+    logic                drop;
+    logic [UNSENT_W-1:0] room;
+  } step_t;
+
   // Sequence row of the byte stream
   typedef struct packed {
     logic [UNSENT_W-1:0] unsent;

@@ -64,7 +64,7 @@ package frb_cc_pkg;
 
   // Queues
   localparam int DB_QUEUE_DEPTH = 4;
-  localparam int DB_RUN_BYTES_W = UNSENT_W + $clog2(DB_QUEUE_DEPTH);
+  localparam int DB_DROPS_W = $clog2(DB_QUEUE_DEPTH + 1);
   localparam int GRANT_FIFO_DEPTH = 8;
   localparam int CREDIT_W = $clog2(GRANT_FIFO_DEPTH + 1);
 

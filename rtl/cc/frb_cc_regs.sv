@@ -35,7 +35,7 @@ module frb_cc_regs
     output logic      [FLOW_W-1:0] regs_sched_disable_flow,
     input  logic                   doorbell_regs_taken,
     input  logic                   doorbell_regs_drop,
-    input  logic                   pipe_regs_overflow_drop,
+    input  logic [DB_DROPS_W-1:0]  pipe_regs_overflow_drops,
     input  logic                   feedback_regs_cnp,
     input  logic                   feedback_regs_loss,
     input  logic                   feedback_regs_timeout,
@@ -165,7 +165,7 @@ module frb_cc_regs
   logic         [ COUNTERS-1:0][DATA_BITS-1:0] counter_q;
   logic         [ COUNTERS-1:0]                counter_event_q;
   logic         [ COUNTERS-1:0][DATA_BITS-1:0] counter_step;
-  logic                                        drop_both_q;
+  logic         [DB_DROPS_W:0]                 drops_q;
   logic         [    MSS_W-1:0]                length_q;
   logic         [    IRQ_W-1:0]                irq_status_q;
   logic         [    IRQ_W-1:0]                irq_enable_q;
@@ -580,11 +580,11 @@ module frb_cc_regs
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       counter_event_q <= '0;
-      drop_both_q     <= 1'b0;
+      drops_q         <= '0;
       length_q        <= '0;
     end else begin
       counter_event_q[CNT_DOORBELLS] <= doorbell_regs_taken;
-      counter_event_q[CNT_DOORBELL_DROPS] <= doorbell_regs_drop || pipe_regs_overflow_drop;
+      counter_event_q[CNT_DOORBELL_DROPS] <= doorbell_regs_drop || (pipe_regs_overflow_drops != '0);
       counter_event_q[CNT_GRANTS] <= grant_regs_taken;
       counter_event_q[CNT_GRANTED_BYTES] <= grant_regs_taken;
       counter_event_q[CNT_CNPS] <= feedback_regs_cnp;
@@ -593,19 +593,19 @@ module frb_cc_regs
       counter_event_q[CNT_FEEDBACK_DROPS] <= feedback_regs_drop;
       counter_event_q[CNT_CUTS] <= rate_regs_cut;
       counter_event_q[CNT_PATHS_DOWN] <= rate_regs_path_down;
-      drop_both_q <= doorbell_regs_drop && pipe_regs_overflow_drop;
+      drops_q <= (DB_DROPS_W + 1)'(doorbell_regs_drop) + (DB_DROPS_W + 1)'(pipe_regs_overflow_drops);
       if (grant_regs_taken) begin
         length_q <= grant_regs_length;
       end
     end
   end
 
-  // Count the events, two doorbell drops in one cycle and the length of a grant included
+  // Count the events, several doorbell drops in one cycle and the length of a grant included
   always_comb begin
     for (int c = 0; c < COUNTERS; c++) begin
       counter_step[c] = DATA_BITS'(counter_event_q[c]);
     end
-    counter_step[CNT_DOORBELL_DROPS] = drop_both_q ? 32'd2 : 32'd1;
+    counter_step[CNT_DOORBELL_DROPS] = DATA_BITS'(drops_q);
     counter_step[CNT_GRANTED_BYTES]  = DATA_BITS'(length_q);
   end
 
@@ -622,7 +622,7 @@ module frb_cc_regs
   end
 
   // Interrupt status and enable, where an event wins over a clearing write
-  assign irq_set[IRQ_DOORBELL_DROP] = doorbell_regs_drop || pipe_regs_overflow_drop;
+  assign irq_set[IRQ_DOORBELL_DROP] = doorbell_regs_drop || (pipe_regs_overflow_drops != '0);
   assign irq_set[IRQ_FEEDBACK_DROP] = feedback_regs_drop;
   assign irq_set[IRQ_PATH_DOWN] = rate_regs_path_down;
   assign irq_clear = (write_ok && (held_q.sel == SEL_IRQ_STATUS)) ? held_q.data[IRQ_W-1:0] : '0;

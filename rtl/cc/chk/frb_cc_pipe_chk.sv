@@ -51,7 +51,7 @@ module frb_cc_pipe_chk
     input logic         [STAGES:1]             stage_rate,
     input logic         [STAGES:1]             stage_owned,
     input logic                                rate_pipe_valid,
-    input logic                                pipe_regs_overflow_drop,
+    input logic         [DB_DROPS_W-1:0]       pipe_regs_overflow_drops,
     input logic         [PATHS_W-1:0]          paths_s1,
     input logic         [MSS_W-1:0]            mss_s1,
     input logic                                grant_s3,
@@ -63,23 +63,24 @@ module frb_cc_pipe_chk
     input logic         [PATHS-1:0][TOKEN_W-1:0] tokens_new_s3,
     input logic         [PATH_W-1:0]           best_s3,
     input logic                                doorbell_s1,
-    input logic                                absorb_s1,
-    input logic                                settled_s1,
-    input logic                                overflow_s1,
     input logic         [UNSENT_W-1:0]         unsent_s1,
-    input logic                                run_s1,
-    input logic         [DB_RUN_BYTES_W-1:0]   run_bytes_s1,
-    input logic                                pipe_doorbell_absorb,
+    input logic         [UNSENT_W-1:0]         bytes_s1,
+    input logic [DB_QUEUE_DEPTH-1:1][UNSENT_W-1:0] run_bytes_s1,
+    input logic                                valid_s2,
+    input logic         [UNSENT_W-1:0]         unsent_s2,
     input logic                                settled_s3
 );
 
   localparam int OUTSTANDING_W = $clog2(STAGES + 2);
+  localparam longint UNSENT_MAX = (longint'(1) << UNSENT_W) - 1;
 
   logic [  PATHS_W-1:0] paths_s2_q;
   logic [  PATHS_W-1:0] paths_s3_q;
   logic [    MSS_W-1:0] mss_s2_q;
   logic [    MSS_W-1:0] mss_s3_q;
   logic [OUTSTANDING_W-1:0] reserved_q;
+  logic [DB_DROPS_W-1:0] drops_expect;
+  logic [UNSENT_W-1:0] unsent_expect;
   logic                 access_open_q;
   logic [   STAGES:1]   flow_in_stage;
   logic                 best_is_best;
@@ -163,11 +164,10 @@ module frb_cc_pipe_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       tick_pipe_valid && sched_enabled[tick_pipe_flow] |-> pipe_regs_tick_active);
 
-  // Handshakes into the pipeline hold until taken. A doorbell of a run that
-  // the pass in S1 applies leaves without a handshake.
+  // Handshakes into the pipeline hold until taken
   a_doorbell_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      doorbell_pipe_valid && !pipe_doorbell_ready && !absorb_s1 |=>
+      doorbell_pipe_valid && !pipe_doorbell_ready |=>
       doorbell_pipe_valid && $stable(doorbell_pipe_entry));
 
   a_access_hold :
@@ -279,31 +279,54 @@ module frb_cc_pipe_chk
   c_refresh_doorbell_grant :
   cover property (@(posedge clk) disable iff (!rst_n) grant_s3 && refresh_doorbell_s3);
 
-  // Runs of the popped doorbell's flow
-  a_absorb_doorbell_pass :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    absorb_s1 |-> doorbell_s1 && !overflow_s1);
+  // Doorbells of a pass applied one by one in arrival order, each checked
+  // against the unsent bytes left by those before it
+  always_comb begin
+    longint unsent;
+    unsent = longint'(unsent_s1);
+    drops_expect = '0;
+    if (!(unsent + longint'(bytes_s1) > UNSENT_MAX)) begin
+      unsent = unsent + longint'(bytes_s1);
+    end else begin
+      drops_expect = drops_expect + 1'b1;
+    end
+    for (int k = 1; k < DB_QUEUE_DEPTH; k++) begin
+      if (!(unsent + longint'(run_bytes_s1[k]) > UNSENT_MAX)) begin
+        unsent = unsent + longint'(run_bytes_s1[k]);
+      end else begin
+        drops_expect = drops_expect + 1'b1;
+      end
+    end
+    unsent_expect = UNSENT_W'(unsent);
+  end
 
-  a_absorb_when_fits :
+  a_apply_in_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-    doorbell_s1 && run_s1 |->
-      absorb_s1 == ((64'(unsent_s1) + 64'(run_bytes_s1)) < 64'(1) << UNSENT_W));
+    doorbell_s1 |=> valid_s2 && (unsent_s2 == $past(unsent_expect)));
 
-  a_absorb_port :
-  assert property (@(posedge clk) disable iff (!rst_n) pipe_doorbell_absorb == absorb_s1);
+  a_drops_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    doorbell_s1 |=> ##1 pipe_regs_overflow_drops == $past(drops_expect, 2));
+
+  a_drops_only_doorbells :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !doorbell_s1 |=> ##1 pipe_regs_overflow_drops == '0);
 
   // Only a settled pass decides a grant
   a_grant_settled :
   assert property (@(posedge clk) disable iff (!rst_n) grant_s3 |-> settled_s3);
 
-  c_run_settles :
-  cover property (@(posedge clk) disable iff (!rst_n) absorb_s1 && !settled_s1);
+  c_run_drops_several :
+  cover property (@(posedge clk) disable iff (!rst_n) drops_expect > DB_DROPS_W'(1) && doorbell_s1);
 
-  c_run_unsettled :
-  cover property (@(posedge clk) disable iff (!rst_n) doorbell_s1 && run_s1 && !absorb_s1);
+  c_run_applied_after_drop :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    doorbell_s1 && (longint'(unsent_s1) + longint'(bytes_s1) > UNSENT_MAX) &&
+    (drops_expect < DB_DROPS_W'(DB_QUEUE_DEPTH)) && (run_bytes_s1 != '0) &&
+    (unsent_expect != unsent_s1));
 
   c_overflow_drop :
-  cover property (@(posedge clk) disable iff (!rst_n) pipe_regs_overflow_drop);
+  cover property (@(posedge clk) disable iff (!rst_n) pipe_regs_overflow_drops != '0);
 
 endmodule
 
@@ -363,7 +386,7 @@ bind frb_cc_pipe frb_cc_pipe_chk u_pipe_chk (
                                ctl_q[2].kind inside {PASS_TICK, PASS_ENABLE, PASS_AGE},
                                ctl_q[1].kind inside {PASS_TICK, PASS_ENABLE, PASS_AGE}}),
     .rate_pipe_valid         (rate_pipe_valid),
-    .pipe_regs_overflow_drop (pipe_regs_overflow_drop),
+    .pipe_regs_overflow_drops(pipe_regs_overflow_drops),
     .paths_s1                (head_rd.settings.paths),
     .mss_s1                  (head_rd.settings.mss),
     .grant_s3                (grant_s3),
@@ -376,12 +399,10 @@ bind frb_cc_pipe frb_cc_pipe_chk u_pipe_chk (
     .tokens_new_s3           (tokens_new_s3),
     .best_s3                 (best_s3),
     .doorbell_s1             (valid_q[1] && ctl_q[1].doorbell),
-    .absorb_s1               (absorb_s1),
-    .settled_s1              (ctl_q[1].settled),
-    .overflow_s1             (overflow_s1),
     .unsent_s1               (seq_rd.unsent),
-    .run_s1                  (run_s1_q),
-    .run_bytes_s1            (run_bytes_s1_q),
-    .pipe_doorbell_absorb    (pipe_doorbell_absorb),
+    .bytes_s1                (bytes_s1_q),
+    .run_bytes_s1            (run_s1_q),
+    .valid_s2                (valid_q[2]),
+    .unsent_s2               (unsent_s2),
     .settled_s3              (ctl_q[DECIDE_STAGE].settled)
 );

@@ -27,7 +27,7 @@ module frb_cc_regs_chk
     input logic                         regs_sched_disable_valid,
     input logic                         doorbell_regs_taken,
     input logic                         doorbell_regs_drop,
-    input logic                         pipe_regs_overflow_drop,
+    input logic    [DB_DROPS_W-1:0]     pipe_regs_overflow_drops,
     input logic                         feedback_regs_cnp,
     input logic                         feedback_regs_loss,
     input logic                         feedback_regs_timeout,
@@ -61,7 +61,7 @@ module frb_cc_regs_chk
   assign any_enabled = |sched_enabled;
 
   // Own count of every event, in register order
-  assign drops = 32'(doorbell_regs_drop) + 32'(pipe_regs_overflow_drop);
+  assign drops = 32'(doorbell_regs_drop) + 32'(pipe_regs_overflow_drops);
 
   always_comb begin
     expected_step[0] = 32'(doorbell_regs_taken);
@@ -249,7 +249,11 @@ module frb_cc_regs_chk
     complete && apb_pwrite && held_param && !held_refused && pipe_regs_tick_active);
 
   c_two_drops_one_cycle :
-  cover property (@(posedge clk) disable iff (!rst_n) doorbell_regs_drop && pipe_regs_overflow_drop);
+  cover property (@(posedge clk) disable iff (!rst_n)
+    doorbell_regs_drop && (pipe_regs_overflow_drops != '0));
+
+  c_several_overflow_drops :
+  cover property (@(posedge clk) disable iff (!rst_n) pipe_regs_overflow_drops > DB_DROPS_W'(1));
 
   c_irq_set_and_clear :
   cover property (@(posedge clk) disable iff (!rst_n) (irq_set & irq_clear) != '0);
@@ -280,7 +284,7 @@ bind frb_cc_regs frb_cc_regs_chk u_frb_cc_regs_chk (
     .regs_sched_disable_valid(regs_sched_disable_valid),
     .doorbell_regs_taken     (doorbell_regs_taken),
     .doorbell_regs_drop      (doorbell_regs_drop),
-    .pipe_regs_overflow_drop (pipe_regs_overflow_drop),
+    .pipe_regs_overflow_drops(pipe_regs_overflow_drops),
     .feedback_regs_cnp       (feedback_regs_cnp),
     .feedback_regs_loss      (feedback_regs_loss),
     .feedback_regs_timeout   (feedback_regs_timeout),
