@@ -127,13 +127,14 @@ Checks of the testbench
 The overflow of a doorbell is decided when it is applied. The testbench
 decides it when the doorbell is taken, from the bytes granted so far, and
 stops its byte checks of a flow where a grant still in flight could change
-the answer. Only ``cc_errors`` and the ``cc_doorbell_runs_*`` tests make
-doorbells overflow, each on a flow that no grant can meet inside the
-doorbell's window. Most of them use a held flow, which runs at one rate unit
-a path after its first grant or has every path timed out.
-``cc_doorbell_runs_split`` also uses a flow whose bucket is empty until 8 or
-more cycles after the doorbell is taken, so every later grant must follow
-the doorbell's overflow check.
+the answer. Only ``cc_errors``, ``cc_doorbell_window_split`` and the
+``cc_doorbell_runs_*`` tests make doorbells overflow, each on a flow that no
+grant can meet inside the doorbell's window. Most of them use a held flow,
+which runs at one rate unit a path after its first grant or has every path
+timed out.
+``cc_doorbell_runs_split`` and ``cc_doorbell_window_split`` also use a flow
+whose bucket is empty until 8 or more cycles after the doorbell is taken, so
+every later grant must follow the doorbell's overflow check.
 
 Rates worked out in the testbench
 ---------------------------------
@@ -183,11 +184,11 @@ Every test starts the design's flops and memories from random values and
 gives reset a falling edge before the first clock edge. The testbench stops
 a test after 40,000 cycles with no transfer at any port and no APB access,
 after 1,500,000 cycles in all, or after more than 30 errors.
-``cc_doorbell_runs_split`` raises that limit to 3,000 (``+error_limit``, and
-``+verilator+error+limit`` for Verilator) so that every sample reports. A
-test prints ``TEST PASSED`` only when the model reports no mismatch, none of
-the testbench's checks failed, and it made at least as many checks of its
-own as its floor: 2,000 for ``cc_random_*`` and
+``cc_doorbell_runs_split`` and ``cc_doorbell_window_split`` raise that limit
+to 3,000 (``+error_limit``, and ``+verilator+error+limit`` for Verilator) so
+that every sample reports. A test prints ``TEST PASSED`` only when the model
+reports no mismatch, none of the testbench's checks failed, and it made at
+least as many checks of its own as its floor: 2,000 for ``cc_random_*`` and
 ``cc_doorbell_runs_random_*``, 300 for ``cc_registers`` and 100 for every
 other test.
 
@@ -468,6 +469,27 @@ Tests
        ``IRQ_STATUS``, ``STATE_UNSENT`` and each grant's ``LENGTH`` and
        ``SEQUENCE``. The test fails if a planned sample did not run or if no
        read fell between a grant and B
+   * - ``cc_doorbell_window_split``
+     - A fixed-rate flow with K = 1, MSS 1,024 and 8 bytes a cycle, with
+       ``BURST`` at 64, is enabled afresh for every case and takes a base
+       doorbell that is granted one MSS at once. The bucket is then 960
+       bytes short until a cycle E, which is placed from B's take plus 8 to
+       plus 16. Doorbells A and B of the flow follow, A from 12 to 1 cycles
+       before its tick. In the first case the flow is alone, the base leaves
+       4,294,963,200 bytes unsent, A is 3,000 bytes and B is 1,500 bytes 1
+       to 4 cycles after A (432 cases). B must be dropped, so
+       ``CNT_DOORBELL_DROPS``, ``IRQ_STATUS.DOORBELL_DROP`` and
+       ``STATE_UNSENT`` read after the next grant are checked. In the second
+       case the base leaves 10,240 bytes, A is 2,000 bytes, a doorbell of
+       100 bytes of another flow is taken 1 cycle after A and B of 1,100
+       bytes 2 or 3 cycles after A (216 cases). ``STATE_UNSENT`` is read
+       back to back from B's take plus 1 until a read set up after the first
+       grant has completed. Each read must show the base, A, A and B, or A
+       and B less the grants whose ``TIME`` allows it, never going back, and
+       the state after the flow is disabled must match the grants. A case is
+       placed again when the base grant's ``TIME`` or a doorbell's take
+       misses its cycle, and the test fails if a planned case was not run.
+       It runs with ``+max_cycles=3000000``
    * - ``cc_doorbell_runs_random_1`` and ``_2``
      - Two rounds each. A round draws the global parameters with
        ``RATE_MIN`` from 1 to 16, 4 to 8 flows with any K, MSS, mode and

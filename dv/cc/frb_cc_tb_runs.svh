@@ -1591,6 +1591,7 @@ class frb_cc_tb_runs extends frb_cc_tb_mutant;
   // B 1 or 3 cycles before it
   int read_samples[3];
   int read_between[3];
+  int read_exposed[3];
   int read_violations[3];
   int read_grant_violations[3];
   int read_mismatched[3];
@@ -1856,6 +1857,8 @@ class frb_cc_tb_runs extends frb_cc_tb_mutant;
     mismatch = frb_cc_model_errors() + score.errors != errors_before;
     read_samples[placement]++;
     if (between > 0) read_between[placement]++;
+    if (run.read_set && seen_time.size() > 0 && run.read_complete > seen_time[0])
+      read_exposed[placement]++;
     if (late_between) read_violations[placement]++;
     if (grant_bad) read_grant_violations[placement]++;
     if (mismatch) read_mismatched[placement]++;
@@ -2137,9 +2140,9 @@ class frb_cc_tb_runs extends frb_cc_tb_mutant;
       $display("[%0d] case 1: B applied after a grant with the eligible cycle from tick + %0d to tick + %0d, that grant at TIME tick + %0d to tick + %0d",
                now(), top_hit_delta_low, top_hit_delta_high, top_first_low, top_first_high);
     for (int placement = 0; placement < 3; placement++)
-      $display("[%0d] case 2, %s: %0d samples, %0d reads between a grant and B, %0d of them after a grant at or after B's take + 8 (latest %0d cycles past it), %0d grant LENGTH violations, %0d unexplained reads, %0d samples with a model mismatch",
-               now(), placements[placement], read_samples[placement], read_between[placement],
-               read_violations[placement], read_worst[placement], read_grant_violations[placement],
+      $display("[%0d] case 2, %s: %0d samples, %0d reads completed after the first grant's TIME, %0d reads between a grant and B, %0d of them after a grant at or after B's take + 8 (latest %0d cycles past it), %0d grant LENGTH violations, %0d unexplained reads, %0d samples with a model mismatch",
+               now(), placements[placement], read_samples[placement], read_exposed[placement],
+               read_between[placement], read_violations[placement], read_worst[placement], read_grant_violations[placement],
                read_unexplained[placement], read_mismatched[placement]);
     for (int layout = 0; layout < 3; layout++)
       for (int late = 0; late < 2; late++)
@@ -2162,8 +2165,10 @@ class frb_cc_tb_runs extends frb_cc_tb_mutant;
     expect_true(read_samples[0] + read_samples[1] + read_samples[2] == read_planned, $sformatf(
                 "case 2: %0d of %0d samples run", read_samples[0] + read_samples[1] + read_samples[2],
                 read_planned));
-    expect_true(read_between[1] + read_between[2] > 0,
-                "case 2: no read before the tick fell between a grant and B's application");
+    // A read that completes after the first grant's TIME passes the pipeline
+    // where a grant without B would show
+    expect_true(read_exposed[1] + read_exposed[2] > 0,
+                "case 2: no read before the tick completed after the first grant's TIME");
     begin
       int judged = 0;
       foreach (busy_judged[i, j]) judged += busy_judged[i][j];

@@ -62,8 +62,9 @@ module tb_cc;
 
   `include "frb_cc_tb_mutant.svh"
   `include "frb_cc_tb_runs.svh"
+  `include "frb_cc_tb_window.svh"
 
-  frb_cc_tb_runs env;
+  frb_cc_tb_window env;
 
   // Hand every transfer at the ports to the model and the scoreboard, in a
   // fixed order each cycle: doorbell, feedback, APB, grant. The model takes
