@@ -136,6 +136,49 @@ timed out.
 whose bucket is empty until 8 or more cycles after the doorbell is taken, so
 every later grant must follow the doorbell's overflow check.
 
+Doorbell checks inside the engine
+---------------------------------
+
+Bound checkers follow the doorbells inside the engine in every RTL
+simulation. The doorbell checker keeps its own copy of the intake's queue in
+arrival order, and a pop removes the head and every doorbell of the head's
+flow from the copy. The pipeline checker applies the doorbells of each pass
+one by one in arrival order, each against the unsent bytes left by those
+before it, in 64-bit arithmetic.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Assertion
+     - What it requires
+   * - ``a_pipe_in_order``
+     - The head offered to the pipeline is the head of the copy
+   * - ``a_pipe_held``, and ``a_doorbell_hold`` in the pipeline checker
+     - A head that is not taken is offered unchanged in the next cycle
+   * - ``a_pipe_run_bytes``
+     - Each of the three run slots carries the bytes of the copy's entry in
+       that slot when it is of the head's flow, and zero otherwise
+   * - ``a_pending``
+     - The pending bits are exactly the flows in the copy
+   * - ``a_apply_in_order``
+     - In the pipeline checker, the unsent bytes in S2 of a pass that took
+       a doorbell equal the checker's result
+   * - ``a_drops_in_order``
+     - In the pipeline checker, the overflow drops that such a pass hands
+       to the registers equal the number of doorbells that the checker
+       drops
+   * - ``a_drops_only_doorbells``
+     - In the pipeline checker, a pass that took no doorbell hands over no
+       overflow drop
+   * - ``a_grant_settled``
+     - In the pipeline checker, only a settled pass decides a grant (see
+       Known issues)
+   * - ``a_counter_counts_every_event``
+     - In the registers checker, every counter follows the checker's own
+       count, which adds the intake's drop and a pass's overflow drops of
+       one cycle to ``CNT_DOORBELL_DROPS``
+
 Rates worked out in the testbench
 ---------------------------------
 
@@ -241,6 +284,9 @@ What is tested where
    * - Runs of doorbells of one flow across the top of its unsent bytes,
        mixed with other flows, cut by a disable and read from inside
      - ``cc_doorbell_runs_*``
+   * - Doorbells of several flows interleaved at the full intake rate, each
+       flow's rate and its wait for a grant
+     - ``cc_doorbell_interleaved``
    * - Pacing bound
      - Every test with a fixed-rate flow, ``cc_slow_pacing``,
        ``cc_perf_pacing``
@@ -443,8 +489,8 @@ Tests
        doorbell applied before every grant with a ``TIME`` of its take plus
        8 or later
    * - ``cc_doorbell_runs_split``
-     - Doorbells of one flow that the engine does not apply in one pass, in
-       three cases. First, a fixed-rate flow with K = 1, MSS 1,024 and 16
+     - Doorbells of one flow that the engine can apply in separate passes,
+       in three cases. First, a fixed-rate flow with K = 1, MSS 1,024 and 16
        bytes a cycle, with ``BURST`` at 64, holds 0xFFFF_F000 unsent bytes
        and takes A and B from 9 to 5 cycles before its tick, B 1 or 2
        cycles after A. A and B are 0x800 and 0x9F4, or one of three other
@@ -457,18 +503,19 @@ Tests
        of ``STATE_UNSENT`` is set up from 1 cycle before to 10 cycles after
        A, or there is no read. A read that shows a grant with a ``TIME`` of
        B's take plus 8 or later but not B fails. Third, a held flow 3,000
-       bytes below the top takes 4 to 8 doorbells one cycle apart, each of
-       which needs a pass of its own because every tail of the run
-       overflows or another flow's doorbells lie between them. The run is
-       taken away from the tick and 3 cycles before it, and the flow is
-       disabled as the last doorbell is due or after it. ``BUSY`` is judged
+       bytes below the top takes 4 to 8 doorbells one cycle apart, chosen
+       so that every tail of the run overflows, some with another flow's
+       doorbells between them. The run is taken away from the tick and 3
+       cycles before it, and the flow is disabled as the last doorbell is
+       due or after it. ``BUSY`` is judged
        as in ``cc_doorbell_runs_busy``, polled from the disable and with a
        first read set up just past the bound, the second way also for eight
        overflowing doorbells with the first 3 to 36 cycles before the tick
        at K = 1 and 4. The cases check ``CNT_DOORBELL_DROPS``,
        ``IRQ_STATUS``, ``STATE_UNSENT`` and each grant's ``LENGTH`` and
-       ``SEQUENCE``. The test fails if a planned sample did not run or if no
-       read fell between a grant and B
+       ``SEQUENCE``. The test requires that some read before the tick
+       completes after the first grant's ``TIME``, and fails if a planned
+       sample did not run
    * - ``cc_doorbell_window_split``
      - A fixed-rate flow with K = 1, MSS 1,024 and 8 bytes a cycle, with
        ``BURST`` at 64, is enabled afresh for every case and takes a base
@@ -503,6 +550,30 @@ Tests
        a tick or one that filled the doorbell queue, a burst cut by a
        disable, or an overflow, a fit after a drop and the top on the held
        flow never occurred
+   * - ``cc_doorbell_interleaved``
+     - Four rounds of 3, 4, 6 and 5 flows, drawn before any traffic, with
+       any K, both modes, MSS from 64 to 9,216, and rates that need at most
+       one grant every eight cycles a flow and 0.35 a cycle together. In
+       DCQCN mode M is a multiple of K, so the coupled limit leaves no
+       headroom and Rc stays at the share. The round's doorbells are
+       interleaved flow by flow (``f g f g``, ``f g h``, every flow in turn,
+       or at random with no flow twice in a row) with ``db_tvalid`` held
+       high, at sizes below, at and above the MSS, in segments of 2,000 to
+       8,000 cycles with pauses of 100 to 3,000 cycles. Every flow keeps a
+       backlog meanwhile, and the test fails if one runs short. Each path's
+       bytes over 100,000 cycles from its first grant must reach 99% of Rc x
+       I x 2^-12 and stay below the pacing bound, which is also checked
+       grant by grant in DCQCN mode. Rc is then read back. Forty bursts of
+       8 to 40 interleaved doorbells follow, half of them drained before the
+       next. ``BURST`` is 16,384, 4,096, 65,535 and 1,024 and ``PERIOD`` 12,
+       12, 11 and 10 in the four rounds. Throughout, each grant's ``TIME``
+       must lie within 24 x N cycles of the cycle from which its flow was
+       ready, with N the round's flows. The flow counts as ready once a
+       doorbell with bytes beyond those granted was taken 8 cycles before,
+       a path has tokens by the testbench's own count and its previous
+       grant is decided. A flow that shows no grant 7 cycles past that
+       bound fails the test. The test prints each flow's doorbells, grants,
+       mean and worst wait and window shares
    * - ``cc_random_1`` to ``_4``
      - Three rounds each. A round draws the global parameters and 4 to 16
        flows with any K, MSS, mode and maximum, and runs doorbells of random
@@ -755,8 +826,8 @@ checker of ``rtl/cc/chk``.
        grant
      - ``cc_latency``, ``cc_latency_pair``, ``cc_random_*``, ``cc_perf_many``
    * - ``c_overflow_drop``
-     - A doorbell is dropped because it would overflow the unsent bytes
-     - ``cc_errors``
+     - A pass drops a doorbell because it would overflow the unsent bytes
+     - ``cc_errors``, ``cc_doorbell_runs_*``
    * - ``c_feedback_applied_last``
      - Feedback taken at τ - 2 is applied by the tick at τ
      - ``cc_feedback_timing``, ``cc_random_*``
@@ -769,18 +840,35 @@ checker of ``rtl/cc/chk``.
    * - ``c_doorbell_queue_full``
      - The doorbell queue is full and ``db_tready`` is low
      - ``cc_queues``, ``cc_errors``, ``cc_paths_mss``, ``cc_random_*``
-   * - ``c_run_absorbed``
-     - A pass applies three doorbells of its flow queued behind the head
-       together with the head
+   * - ``c_run_popped``
+     - A pass takes the head with a run of three, when all four entries of
+       the queue are of its flow
      - ``cc_latency_runs``, ``cc_doorbell_runs_*``
-   * - ``c_run_left_queued``
-     - A run behind the head would take the unsent bytes past 2^32 - 1 and
-       stays queued for passes of its own
+   * - ``c_run_split_popped``
+     - A pass takes a head whose run has a doorbell of another flow between
+       two doorbells of the head's flow
+     - ``cc_doorbell_runs_mixed``, ``cc_doorbell_runs_random_*``
+   * - ``c_run_popped_with_push``
+     - A head and its run leave the queue in the cycle in which a new
+       doorbell is appended
+     - ``cc_latency_runs``, ``cc_doorbell_runs_*``
+   * - ``c_run_drops_several``
+     - A pass drops two or more of its doorbells for overflow
+     - ``cc_doorbell_runs_overflow``, ``cc_doorbell_runs_split``,
+       ``cc_doorbell_runs_random_*``
+   * - ``c_run_applied_after_drop``
+     - A pass drops its head for overflow and applies a later doorbell of
+       the run
      - ``cc_doorbell_runs_overflow``, ``cc_doorbell_runs_random_*``
-   * - ``c_run_settles``
-     - A pass that was not settled at issue applies a run that was every
-       doorbell behind the head and becomes settled
-     - ``cc_latency_runs``, ``cc_latency_pair``
+   * - ``c_two_drops_one_cycle``
+     - A drop at the intake and an overflow drop reach the counters in the
+       same cycle
+     - ``cc_errors``
+   * - ``c_several_overflow_drops``
+     - The registers take two or more overflow drops of one pass in one
+       cycle
+     - ``cc_doorbell_runs_overflow``, ``cc_doorbell_runs_split``,
+       ``cc_doorbell_runs_random_*``
    * - ``c_disable_with_grants_queued``
      - A flow is disabled while grants of it wait in the grant FIFO
      - ``cc_disable_queued``, ``cc_random_*``
@@ -812,19 +900,24 @@ checker of ``rtl/cc/chk``.
      - ``cc_reset``, ``cc_reset_traffic``, ``cc_coupled_limit``,
        ``cc_random_*``
 
-The points are declared by the checkers of the engine. The last column
-names tests that hit each point in a Verilator run of every test of
-``dv/cc/tests.txt`` with the checkers' cover properties counted. Every point
-was hit, and every test that this plan aimed at a point hit it. The row of
+The points are declared by the checkers of the engine. For the points of
+doorbell runs and overflow drops (the five ``c_run_*`` points,
+``c_overflow_drop``, ``c_two_drops_one_cycle`` and
+``c_several_overflow_drops``) the last column names the tests that this
+plan aims at them, and no coverage run of these checkers has counted them.
+For every other point the last column names tests that hit it in a
+Verilator run of every test of ``dv/cc/tests.txt`` with the checkers' cover
+properties counted. Each of these points was hit, and every test that this
+plan aimed at one of them hit it. The row of
 ``c_grant_in_disable_window`` comes from a later run of ``cc_disable_window``
 alone, counted the same way. Because every test starts its first register
 access in cycle 0, most tests also hit ``c_apb_first_cycle``.
 
-The checkers declare six more points, which this plan does not aim at. In
+The checkers declare five more points, which this plan does not aim at. In
 the full run ``c_enable_of_enabled_refused`` was hit by ``cc_registers``
 and ``cc_disable_queued``, ``c_param_write_during_tick`` by
 ``cc_param_writes`` and ``cc_random_*``, ``c_tick_flow_63`` and
-``c_tick_period_wrap`` by most tests, and ``c_irq_set_and_clear`` and ``c_two_drops_one_cycle`` by
+``c_tick_period_wrap`` by most tests, and ``c_irq_set_and_clear`` by
 ``cc_errors``.
 
 Known issues
@@ -857,11 +950,11 @@ Known issues
 * The interface bounds the time at which a doorbell is applied only against
   the grants of its flow, while the model takes every doorbell as applied a
   window D after it is taken, also for ``STATE_UNSENT`` and ``BUSY``.
-  Doorbells of one flow that are not applied together (other flows'
-  doorbells between them, or a run that would take the unsent bytes past
-  2^32 - 1) are applied about 7 cycles apart, so the last of them can wait
-  about 40 cycles. ``cc_doorbell_runs_random_*`` therefore read a flow's
-  state and poll its ``BUSY`` only 80 cycles after its last doorbell, and
+  Doorbells of one flow taken after a pass of the flow took the head wait
+  for a later pass, and passes of one flow are about 7 cycles apart, so the
+  last doorbell of a burst can be applied well after the window D.
+  ``cc_doorbell_runs_random_*`` therefore read a flow's state and poll its
+  ``BUSY`` only 80 cycles after its last doorbell, and
   ``cc_doorbell_runs_mixed`` polls ``BUSY`` 80 cycles after a disable and
   reads inside runs only of a held flow. ``cc_doorbell_runs_busy`` and
   ``cc_doorbell_runs_order`` cover what these leave out for runs of one
@@ -886,26 +979,18 @@ Known issues
   doorbells behind each kind of read, and at K = 1 for 1 and 3. The first
   doorbell of a pair stays within K + 18 cycles, and a pass that starts 15
   or 16 cycles before the tick leaves the later doorbell 6 to 13 cycles.
-* ``cc_doorbell_runs_split`` fails in both simulators with the same figures
-  (``make test``) and is listed in ``dv/known_failures.txt``. A pass that
-  applies a flow's doorbell at the head of the queue but not the one behind
-  it can decide a whole-MSS grant with a ``TIME`` of the later doorbell's
-  take plus 8 or later (*Fribourg-LLC congestion-control engine
-  architecture*, section Doorbell window). *Fribourg-LLC congestion-control
-  engine interface*, section Meeting requests, does not allow this. Near
-  the top of the unsent bytes the later doorbell is then taken where it
-  must be dropped. This happened in 69 of 145 samples, which are all those
-  with A taken 7 to 5 cycles before the tick and the bucket back by the
-  tick's refresh pass, whose grant had the tick plus 8 as its ``TIME``.
-  With another flow's doorbell between A and B and B 1 or 3 cycles before
-  the tick, 176 of 216 reads of ``STATE_UNSENT`` returned A less the first
-  grant without B, although that grant's ``TIME`` was 1 to 3 cycles past
-  B's take plus 8. Away from the tick no read or grant broke the order.
-  ``BUSY`` was read 1 cycle past the bound of ``cc_doorbell_runs_busy`` (38
-  cycles after the disable) in 14 of 60 runs of one flow polled from the
-  disable. Each of them was disabled after its last doorbell and had 5 to 8
-  doorbells that needed a pass each, and the polling reads of
-  ``FLOW_STATUS`` take slots of the flow ahead of its doorbells. With the
-  first read set up just past the bound, with other flows' doorbells in the
-  run, and with the flow's tick inside the drain, no read showed ``BUSY``
-  late.
+* The interface bounds a grant's wait only for an idle engine, so
+  ``cc_doorbell_interleaved`` derives its wait bound from round-robin
+  order. Each of the other N - 1 ready flows takes at most one turn ahead
+  of a flow, and no turn may take longer than the 24-cycle grant latency. The pacing figure
+  of 99% is given for 64 flows of four paths, and the test applies it to
+  its own few flows. It does not judge it on a path whose ``BURST`` holds
+  less than 24 cycles of Rc, because waits that the grant latency allows
+  then lose tokens at the cap. The share of such paths is printed.
+* No assertion inside the engine ties a grant to the doorbells of its flow
+  left in the queue.
+  ``a_grant_settled`` compares a grant with the settled bit that the
+  pipeline itself uses, so it cannot fail against the RTL's own condition.
+  The window rule of *Fribourg-LLC congestion-control engine interface*,
+  section Meeting requests, is checked at the ports by
+  ``cc_doorbell_window_split``, ``cc_doorbell_runs_split`` and the model.

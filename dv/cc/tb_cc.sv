@@ -63,8 +63,9 @@ module tb_cc;
   `include "frb_cc_tb_mutant.svh"
   `include "frb_cc_tb_runs.svh"
   `include "frb_cc_tb_window.svh"
+  `include "frb_cc_tb_interleaved.svh"
 
-  frb_cc_tb_window env;
+  frb_cc_tb_interleaved env;
 
   // Hand every transfer at the ports to the model and the scoreboard, in a
   // fixed order each cycle: doorbell, feedback, APB, grant. The model takes
