@@ -43,7 +43,7 @@ Units
    * - Doorbell intake
      - ``frb_cc_doorbell``
      - Drops doorbells of zero bytes or of disabled flows, queues the rest,
-       marks their flows pending
+       flags their flows as pending
    * - Feedback flags
      - ``frb_cc_feedback``
      - Checks feedback, keeps the worst kind of every path, hands a flow's
@@ -106,21 +106,47 @@ Doorbell intake
 ===============
 
 A doorbell is dropped in the cycle it is taken when its byte count is zero or
-its flow is disabled. The others go into a queue of ``DB_QUEUE_DEPTH`` (four)
-entries, and ``db_tready`` is high while the queue has room. The queue's flows
-are decoded into ``doorbell_sched_pending``, one bit a flow, high from the
-cycle after a doorbell is taken through the cycle it leaves the queue.
-``doorbell_pipe_alone`` tells the pipeline that no doorbell waits behind the
-queue's head.
+its flow is disabled. The others are appended to a queue of
+``DB_QUEUE_DEPTH`` (four) entries, and ``db_tready`` is high while the queue
+has room. The queue holds its entries in arrival order, with the head in the
+first slot.
 
-Each entry also holds a link bit, set when its flow is that of the doorbell
-queued just before it. From the links the intake finds the run behind the
-head: the entries of the head's flow that follow it with no other flow between
-them (``doorbell_pipe_run``, up to three). It also reports the sum of the run's
-bytes and the head's, and whether the run is every entry behind the head. The
-pipeline can remove the run in the cycle after it takes the head
-(``pipe_doorbell_absorb``). These entries leave without a handshake, and no
-pop can meet them because their flow is then in the pipeline.
+Beside the head, the intake offers the pipeline the bytes of the head's run,
+which is every other doorbell of the head's flow in the queue, wherever it
+sits. The run's bytes go out by slot, so in arrival order, with zero in a
+slot that is empty or holds a doorbell of another flow. When the pipeline
+takes the head, the head and its run leave the queue together. The
+remaining entries close up in order, and a doorbell taken in the same cycle
+is appended after them, even when it is of the head's flow. Doorbells of one
+flow are therefore applied in the order taken, while doorbells of different
+flows can be applied out of arrival order, which the interface allows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 12 56
+
+   * - Signal
+     - Bits
+     - Meaning
+   * - ``doorbell_pipe_valid``, ``doorbell_pipe_entry``
+     - 1, 38
+     - The head with its flow and bytes
+   * - ``pipe_doorbell_ready``
+     - 1
+     - From the pipeline, which takes the head and its run
+   * - ``doorbell_pipe_run_bytes``
+     - 3 x 32
+     - Bytes of the run in slots 1 to 3, zero in a slot of another flow or
+       an empty slot
+   * - ``doorbell_sched_pending``
+     - 64
+     - Flows with a doorbell queued, from the cycle after it is taken
+       through the cycle it leaves. Read by the scheduler and by the
+       pipeline's issue stage
+   * - ``doorbell_regs_taken``, ``doorbell_regs_drop``
+     - 1, 1
+     - To the registers, one cycle after a doorbell is taken and after one
+       is dropped at the intake
 
 Scheduler
 =========
@@ -158,6 +184,11 @@ ready signal comes from flops. An event of a flow that is in the pipeline or
 locked for its tick waits. The interlock is a 64-bit mask of active flows,
 set in the cycle after an event is taken and cleared when its pass writes
 back.
+
+The issue stage also sets the settled bit of every pass that may decide a
+grant (section `Doorbell window`_). For a tick's refresh pass that takes no
+doorbell, it reads the flow's bit of ``doorbell_sched_pending`` in the
+pass's S0 cycle.
 
 Flow-state RAMs
 ---------------
@@ -208,16 +239,18 @@ Stages
      - Take the event and read the head and sequence rows
    * - S1
      - Stamp the pass with the time, start the four refill products on the
-       low bits of the elapsed time, apply the bytes of a doorbell pass, or of
-       a refresh pass that took a doorbell, unless they overflow, and those of
-       the run behind it when none of the run can overflow
+       low bits of the elapsed time. In a pass that took a doorbell, apply
+       the head and then the run's first slot, dropping each one that would
+       overflow the unsent bytes
    * - S2
-     - Finish the refill sums of tokens and products, read the path row,
-       work out the grant length min(MSS, unsent)
+     - Apply the run's other two slots in the same way, finish the refill
+       sums of tokens and products, read the path row, work out the grant
+       length min(MSS, unsent) from the unsent bytes after the run
    * - S3
-     - Clip at the burst, compare the four paths and decide; check the
-       enable two cycles after the stamp; send a tick's or enable's path to
-       the rate datapath
+     - Clip at the burst and compare the four paths. Decide in a settled
+       pass only, checking the enable two cycles after the stamp. Send a
+       tick's or enable's path to the rate datapath and the pass's overflow
+       drops to the registers
    * - S4
      - Push the grant into the grant FIFO with its time, write the sequence
        row, add the length to the path's byte counter, start the eligibility
@@ -232,9 +265,10 @@ later while ``gr_tready`` is high from its decision on. A flow's row can be read
 again the cycle after its pass writes back, seven cycles after its previous
 read, which gives the one-flow grant rate. A doorbell's own pass decides a
 grant when it reserved a credit, so an idle engine grants a new doorbell's
-first packet without waiting for the scheduler. A doorbell that meets its
-flow's tick is granted from the tick's refresh pass in the same way when no
-doorbell of another flow waits behind it and its run in the queue.
+first packet without waiting for the scheduler. A doorbell of the tick's
+flow that is at the queue's head in the tick's refresh slot is taken by the
+refresh pass, together with its run, and is granted from that pass in the
+same way.
 
 Refill and decision
 -------------------
@@ -250,23 +284,55 @@ index, and the grant's length is subtracted from its clipped tokens.
 Doorbell window
 ---------------
 
-A grant attempt of a flow is not issued while a doorbell of the flow is
-pending, so every grant decided after a doorbell entered the queue sees it.
-Doorbell passes and a tick's refresh pass bypass that check. A pass that
-takes the head also applies the run of its flow behind it, when the unsent
-bytes plus the run's and the head's bytes stay below 2^32. None of them can
-then overflow, so this equals applying them one by one in order. Otherwise
-the run stays queued and each of its doorbells gets a pass of its own, with
-its own overflow check. The pass decides a grant only when no doorbell is
-queued behind the head, when it applied a run that was every doorbell behind
-the head, when the head has not waited for the last four cycles, or when the
-grant takes a whole MSS, which is the same whether or not a later doorbell has
-been applied. A doorbell taken in the head's cycle or later is at most one
-cycle older than the pass's time. Together these
-keep every grant with a time of t + 8 or later after the doorbells taken at
-t. A whole-MSS grant can still come before an older doorbell of its flow
-that waits behind the head, so within one MSS of 2^32 unsent bytes that
-doorbell's overflow drop can differ from the order that the window gives.
+A doorbell of a flow taken in cycle t must be applied before every grant of
+the flow with a ``TIME`` of t + 8 or later. A pass whose S0 cycle is c has
+the time c + 1, so when it decides a grant, every doorbell of its flow taken
+in cycle c - 7 or earlier must be applied. Such a doorbell has been dropped
+at the intake, or handled by an earlier pass of the flow that wrote back
+before this pass read the rows, or it is still queued in cycle c. A pass
+therefore decides a grant only when it is settled, which means that it
+leaves no doorbell of its flow in the queue. An unsettled pass decides no
+grant and releases its place in the grant FIFO.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Pass
+     - Settled when
+   * - Grant attempt
+     - Always
+   * - Doorbell pass, or refresh pass that takes the head
+     - Always
+   * - Refresh pass that takes no doorbell
+     - No doorbell of its flow is queued in its S0 cycle
+
+The scheduler issues no attempt of a flow while a doorbell of the flow is
+pending, so an attempt finds none queued. A pass that takes the head keeps
+the rule because the head is the oldest doorbell in the queue, its run is
+every other doorbell of its flow there, and all of them are applied or
+dropped in the pass. A doorbell of the flow taken in cycle c or later stays
+queued for a later pass, which the window allows. A refresh pass that takes
+no doorbell finds an empty queue or the head of another flow, so it reads
+its flow's pending bit instead. Doorbells of other flows never make a pass
+unsettled.
+
+The pass applies the head and then each doorbell of the run in arrival
+order. It keeps the room left up to 2^32 - 1 unsent bytes, which is the
+complement of the unsent bytes, and drops a doorbell that is larger than the
+room. A dropped doorbell leaves the room unchanged, so a smaller one after
+it can still fit, and the result equals applying them one by one as the
+interface requires. A slot of
+another flow carries zero bytes and changes nothing. The head and the run's
+first slot are applied in S1 and the other two slots in S2, which keeps the
+chain of subtractions at two a stage. One pass can drop up to four
+doorbells.
+
+A flow whose doorbells arrive between other flows' doorbells, or near 2^32
+unsent bytes, is therefore granted from the pass that takes its oldest
+queued doorbell as the head, because that pass is settled in every case. A
+tick's refresh pass that finds a doorbell of its flow behind another flow's
+head decides no grant, and the flow's grant comes from that later pass.
 
 Ticks
 -----
@@ -278,9 +344,12 @@ cycle, and hands it with the feedback kind captured in the tick's cycle to
 the rate datapath, whose result is written back in S6. The refresh pass then
 reads the new row, recomputes the eligibility time and may decide a grant.
 When the doorbell at the queue's head is of the tick's flow, the refresh pass
-takes it and applies its bytes as a doorbell pass does. The slots of a running
-tick are owned, so no other event takes them, and the parameters that a tick
-reads are held in a copy in the registers until the tick is done.
+takes it with its run and applies them as a doorbell pass does, and the pass
+is settled. A refresh pass that takes no doorbell is settled only when no
+doorbell of its flow is queued, and otherwise decides no grant. The slots of
+a running tick are owned, so no other event takes them, and the parameters
+that a tick reads are held in a copy in the registers until the tick is
+done.
 
 An enable takes four owned slots, one for each path, through the rate
 datapath. It is taken only when its slots cannot meet a running tick or a
@@ -360,8 +429,10 @@ write of ``ENABLE`` = 0 completes at once and clears the scheduler's enable
 bit. The parameters that a tick reads are copied for the pipeline only while
 no tick is running, so a write completes at once and a running tick never
 sees a change. The ten counters and the interrupt take registered event
-pulses, and a doorbell dropped by the intake and one dropped for overflow can
-count in the same cycle.
+pulses. The pipeline hands over the overflow drops of one pass as a count
+(``pipe_regs_overflow_drops``, up to four), and ``CNT_DOORBELL_DROPS`` adds
+that count and a drop at the intake in the same cycle, so it can rise by up
+to five. Any of these drops sets ``IRQ_STATUS.DOORBELL_DROP``.
 
 Budgets
 =======
@@ -381,8 +452,11 @@ Budgets
    * - Doorbell to ``gr_tvalid``, idle
      - The intake's queue, the doorbell's own pass to S4, and the FIFO.
        Beside the flow's tick, the lock, the tick's K path slots and the
-       refresh pass to S4 and the FIFO, at most K + 18 cycles for a doorbell
-       alone in the queue or followed only by doorbells of its flow whose
-       run the refresh pass applies
+       refresh pass to S4 and the FIFO, at most K + 18 cycles with no
+       doorbell, pass or grant of another flow in the engine, at any offset
+       from the flow's own tick, and tokens available. A doorbell taken while
+       a pass of its own flow is in flight near the tick waits for the
+       refresh pass and can take longer, as listed in *Fribourg-LLC
+       congestion-control engine test plan*, section Known issues
    * - Flops
      - Under 6,000 outside the RAM macros, measured by ``make synth-cc``
