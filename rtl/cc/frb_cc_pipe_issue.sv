@@ -170,7 +170,10 @@ module frb_cc_pipe_issue
 
   // Doorbells and grant attempts take turns. A doorbell whose flow was held
   // in the last cycle gives up its turn, so that the attempt's ready comes
-  // from flops and not from the interlock lookup of the doorbell's flow.
+  // from flops and not from the interlock lookup of the doorbell's flow. A
+  // doorbell that enters without a grant credit keeps the turn, because
+  // attempts wait for credits, and a flow whose doorbells stay queued is
+  // granted only from doorbell passes.
   assign slot_free = init_done && !tick_take && !age_take && !own_slot && !access_take;
   assign doorbell_free = flow_free(doorbell_flow, active, tick_lock_valid, tick_lock_flow);
   assign doorbell_turn = turn_doorbell_q && !doorbell_held_q;
@@ -186,7 +189,7 @@ module frb_cc_pipe_issue
       doorbell_held_q <= 1'b0;
     end else begin
       doorbell_held_q <= doorbell_pipe_valid && !doorbell_free;
-      if (doorbell_take) begin
+      if (doorbell_take && grant_pipe_credit) begin
         turn_doorbell_q <= 1'b0;
       end else if (attempt_take) begin
         turn_doorbell_q <= 1'b1;
