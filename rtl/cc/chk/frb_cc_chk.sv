@@ -10,7 +10,7 @@ module frb_cc_chk
     input logic                   rst_n,
     input logic                   db_tvalid,
     input logic                   db_tready,
-    // Only the flow of a doorbell is followed
+    // Only the flow and bytes of a doorbell are followed
     /* verilator lint_off UNUSEDSIGNAL */
     input logic      [  DB_W-1:0] db_tdata,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -28,6 +28,8 @@ module frb_cc_chk
     /* verilator lint_on UNUSEDSIGNAL */
     input logic      [TIME_W-1:0] tick_time,
     input logic      [ FLOWS-1:0] sched_enabled,
+    input logic                   doorbell_pipe_valid,
+    input logic                   pipe_doorbell_ready,
     input logic                   tick_pipe_valid,
     input logic      [FLOW_W-1:0] tick_pipe_flow,
     input logic                   pipe_rate_valid,
@@ -53,6 +55,15 @@ module frb_cc_chk
 );
 
   localparam int TOKEN_SCALE = RATE_FRAC;
+  localparam int QUEUED_W = $clog2(DB_QUEUE_DEPTH + 1);
+  localparam int WINDOW_RING = 8;
+  localparam int RING_W = $clog2(WINDOW_RING);
+
+  // Flow and take cycle of a doorbell still queued
+  typedef struct packed {
+    logic [FLOW_W-1:0] flow;
+    logic [TIME_W-1:0] taken;
+  } queued_t;
 
   // Own token bucket of every path, kept from the rate datapath and the grants
   typedef struct {
@@ -113,6 +124,18 @@ module frb_cc_chk
   logic        [       FLOWS-1:0]             doorbell_seen_q;
   logic        [      FLOW_W-1:0]             doorbell_flow;
   logic                                       doorbell_take;
+
+  // Doorbell window, from an own copy of the intake queue
+  queued_t                                    queued_q             [DB_QUEUE_DEPTH];
+  logic        [    QUEUED_W-1:0]             queued_count_q;
+  logic                                       doorbell_accept;
+  logic                                       doorbell_pop;
+  logic        [       FLOWS-1:0]             window_late;
+  logic        [       FLOWS-1:0]             window_young;
+  logic        [ WINDOW_RING-1:0][FLOWS-1:0]  window_late_q;
+  logic        [ WINDOW_RING-1:0][FLOWS-1:0]  window_young_q;
+  logic        [      TIME_W-1:0]             window_age;
+  logic        [      RING_W-1:0]             window_slot;
 
   function automatic longint refill(input bucket_t bucket, input longint burst,
                                     input logic [TIME_W-1:0] now);
@@ -315,6 +338,60 @@ module frb_cc_chk
     end
   end
 
+  // Follow the intake queue. A pop takes the head and every doorbell of its
+  // flow behind it.
+  assign doorbell_accept = doorbell_take && sched_enabled[doorbell_flow] &&
+      (db_tdata[DB_BYTES_LSB+:UNSENT_W] != '0);
+  assign doorbell_pop = doorbell_pipe_valid && pipe_doorbell_ready;
+
+  // Sort the doorbells left unapplied by the pass stamped in this cycle by
+  // age. Those popped now go to a later pass, so they still count.
+  always_comb begin
+    window_late  = '0;
+    window_young = '0;
+    for (int k = 0; k < DB_QUEUE_DEPTH; k++) begin
+      if (k < int'(queued_count_q)) begin
+        if ($signed(tick_time - queued_q[k].taken) >= DB_WINDOW) begin
+          window_late[queued_q[k].flow] = 1'b1;
+        end else begin
+          window_young[queued_q[k].flow] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      queued_count_q <= '0;
+      window_late_q  <= '0;
+      window_young_q <= '0;
+    end else begin
+      queued_t next[DB_QUEUE_DEPTH];
+      int      kept;
+      next = queued_q;
+      kept = 0;
+      for (int k = 0; k < DB_QUEUE_DEPTH; k++) begin
+        if ((k < int'(queued_count_q)) && !(doorbell_pop && (queued_q[k].flow == queued_q[0].flow))) begin
+          next[kept] = queued_q[k];
+          kept       = kept + 1;
+        end
+      end
+      if (doorbell_accept && (kept < DB_QUEUE_DEPTH)) begin
+        next[kept] = '{flow: doorbell_flow, taken: tick_time};
+        kept       = kept + 1;
+      end
+      queued_q       <= next;
+      queued_count_q <= QUEUED_W'(kept);
+
+      // Keep each cycle's sort for the grant stamped in it
+      window_late_q[tick_time[RING_W-1:0]]     <= window_late;
+      window_young_q[tick_time[RING_W-1:0]]    <= window_young;
+    end
+  end
+
+  assign window_age  = tick_time - pipe_grant_entry.time_stamp;
+  assign window_slot = pipe_grant_entry.time_stamp[RING_W-1:0];
+
   // Nothing is accepted or offered in reset
   a_ports_quiet_in_reset :
   assert property (@(posedge clk) !rst_n |-> !db_tready && !fb_tready && !gr_tvalid &&
@@ -365,6 +442,20 @@ module frb_cc_chk
     pipe_grant_valid |-> !grant_since_enable[TIME_W-1] &&
       (grant_while_enabled || !grant_before_disable[TIME_W-1]));
 
+  // A doorbell taken in cycle t is applied before every grant of its flow
+  // with a TIME of t + DB_WINDOW or later
+  a_doorbell_window :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pipe_grant_valid |-> (window_age != '0) && (window_age < WINDOW_RING) &&
+      !window_late_q[window_slot][pipe_grant_entry.flow])
+  else
+    $error("a_doorbell_window: grant of flow %0d with TIME %0d leaves a doorbell of the flow taken at TIME - %0d or earlier unapplied",
+           pipe_grant_entry.flow, pipe_grant_entry.time_stamp, DB_WINDOW);
+
+  a_doorbell_window_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    doorbell_take |-> queued_count_q < QUEUED_W'(DB_QUEUE_DEPTH));
+
   a_tick_tokens_refilled :
   assert property (@(posedge clk) disable iff (!rst_n)
     pipe_rate_valid && owner_now.tick |-> tick_tokens_match);
@@ -374,6 +465,10 @@ module frb_cc_chk
   cover property (@(posedge clk) disable iff (!rst_n)
     pipe_grant_valid && doorbell_seen_q[pipe_grant_entry.flow] &&
       (pipe_grant_entry.time_stamp - doorbell_time_q[pipe_grant_entry.flow] < DB_WINDOW));
+
+  c_doorbell_window_young :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    pipe_grant_valid && window_young_q[window_slot][pipe_grant_entry.flow]);
 
   c_grant_in_disable_window :
   cover property (@(posedge clk) disable iff (!rst_n)
@@ -408,6 +503,8 @@ bind frb_cc frb_cc_chk u_frb_cc_chk (
     .regs_params             (regs_params),
     .tick_time               (tick_time),
     .sched_enabled           (sched_enabled),
+    .doorbell_pipe_valid     (doorbell_pipe_valid),
+    .pipe_doorbell_ready     (pipe_doorbell_ready),
     .tick_pipe_valid         (tick_pipe_valid),
     .tick_pipe_flow          (tick_pipe_flow),
     .pipe_rate_valid         (pipe_rate_valid),
