@@ -1574,6 +1574,8 @@ class frb_cc_tb_runs extends frb_cc_tb_mutant;
   longint seen_sequence[$];
 
   // Case 1: A and B near the top before the tick
+  longint top_a_sizes[SPLIT_PAIRS] = '{'h800, 'h800, 'h800, 'hC00};
+  longint top_b_sizes[SPLIT_PAIRS] = '{'h9F4, 'h800, 'hBFF, 'h7FF};
   longint top_lag = 2;
   longint top_drops;
   int top_samples;
@@ -1751,6 +1753,35 @@ class frb_cc_tb_runs extends frb_cc_tb_mutant;
     $display("[%0d] near the top: A %0h at tick - %0d, B %0h at tick - %0d, eligible at tick + %0d, grants%s, STATE_UNSENT %0h, %0d drops, B %s%s",
              now(), a_bytes, tau - run.taken[0], b_bytes, tau - run.taken[1], delta, times_text(tau),
              unsent, drops_seen, text_if(b_applied, "applied", "dropped"), text_if(bad, ", violation"));
+  endtask
+
+  // Run every sample of case 1 on flow f
+  task top_case(int f, inout int planned, inout bit unplaced);
+    logic [31:0] data;
+    $display("[%0d] case 1: A and B taken before the tick of flow %0d with %0h unsent, K = 1, MSS %0d",
+             now(), f, SPLIT_BASE, SPLIT_MSS);
+    set_param(REG_BURST, SPLIT_BURST);
+    configure(f, 1, 1, SPLIT_MSS, SPLIT_RATE);
+    read_value(REG_CNT_DOORBELL_DROPS, data);
+    top_drops = longint'(data);
+    for (int l = 0; l < SPLIT_LEADS; l++)
+      for (int gap = 1; gap <= 2; gap++)
+        for (int pair = 0; pair < SPLIT_PAIRS; pair++) begin
+          int lead = SPLIT_LEAD_MAX - l;
+          int delta_low = gap - lead + DB_WINDOW;
+          for (int delta = delta_low; delta <= SPLIT_DELTA_MAX; delta++) begin
+            bit placed = 0;
+            if (pair > 0 && delta != delta_low && delta != 8) continue;
+            planned++;
+            for (int attempt = 0; attempt < 2 && !placed; attempt++)
+              top_sample(f, lead, gap, delta, pair, top_a_sizes[pair], top_b_sizes[pair], placed);
+            if (!placed) unplaced = 1;
+          end
+          if (pair == SPLIT_PAIRS - 1)
+            $display("[%0d] case 1: A at tick - %0d, B %0d later done, %0d samples, %0d violations so far",
+                     now(), lead, gap, top_samples, top_violations);
+        end
+    set_param(REG_BURST, BURST_RESET);
   endtask
 
   // One sample of case 2: A of more than MSS, X of the other flow and B,
@@ -2007,45 +2038,19 @@ class frb_cc_tb_runs extends frb_cc_tb_mutant;
     int read_other = 40;
     int busy_flow = 12;
     int busy_other = 45;
-    longint a_sizes[SPLIT_PAIRS] = '{'h800, 'h800, 'h800, 'hC00};
-    longint b_sizes[SPLIT_PAIRS] = '{'h9F4, 'h800, 'hBFF, 'h7FF};
     int offsets[13] = '{-99, -1, 0, 1, 2, 3, 4, 5, 6, 7, 8, 9, 10};
     string placements[3] = '{"away from the tick", "B 1 cycle before the tick", "B 3 cycles before the tick"};
     int top_planned = 0;
     int read_planned = 0;
     int busy_planned = 0;
     string layouts[3] = '{"one flow", "the other flow after each", "the other flow after every third"};
-    logic [31:0] data;
     bit unplaced = 0;
     score.log_grants = 1;
     set_param(REG_PERIOD, 10);
     set_param(REG_RATE_MIN, 1);
 
     // Case 1: A and B near the top with a whole-MSS grant beside them
-    $display("[%0d] case 1: A and B taken before the tick of flow %0d with %0h unsent, K = 1, MSS %0d",
-             now(), top_flow, SPLIT_BASE, SPLIT_MSS);
-    set_param(REG_BURST, SPLIT_BURST);
-    configure(top_flow, 1, 1, SPLIT_MSS, SPLIT_RATE);
-    read_value(REG_CNT_DOORBELL_DROPS, data);
-    top_drops = longint'(data);
-    for (int l = 0; l < SPLIT_LEADS; l++)
-      for (int gap = 1; gap <= 2; gap++)
-        for (int pair = 0; pair < SPLIT_PAIRS; pair++) begin
-          int lead = SPLIT_LEAD_MAX - l;
-          int delta_low = gap - lead + DB_WINDOW;
-          for (int delta = delta_low; delta <= SPLIT_DELTA_MAX; delta++) begin
-            bit placed = 0;
-            if (pair > 0 && delta != delta_low && delta != 8) continue;
-            top_planned++;
-            for (int attempt = 0; attempt < 2 && !placed; attempt++)
-              top_sample(top_flow, lead, gap, delta, pair, a_sizes[pair], b_sizes[pair], placed);
-            if (!placed) unplaced = 1;
-          end
-          if (pair == SPLIT_PAIRS - 1)
-            $display("[%0d] case 1: A at tick - %0d, B %0d later done, %0d samples, %0d violations so far",
-                     now(), lead, gap, top_samples, top_violations);
-        end
-    set_param(REG_BURST, BURST_RESET);
+    top_case(top_flow, top_planned, unplaced);
 
     // Case 2: a run split by another flow, read in flight
     $display("[%0d] case 2: A(%0d) X(%0d) B(%0d) with a read of STATE_UNSENT", now(), read_flow,
@@ -2134,8 +2139,8 @@ class frb_cc_tb_runs extends frb_cc_tb_mutant;
         $display("[%0d] case 1, A at tick - %0d, B %0d later: %0d samples, %0d with B applied after a grant", now(),
                  SPLIT_LEAD_MAX - l, gap, top_placed[l][gap], top_hits[l][gap]);
     for (int pair = 0; pair < SPLIT_PAIRS; pair++)
-      $display("[%0d] case 1, A %0h and B %0h: %0d samples with B applied after a grant", now(), a_sizes[pair],
-               b_sizes[pair], top_pair_hits[pair]);
+      $display("[%0d] case 1, A %0h and B %0h: %0d samples with B applied after a grant", now(), top_a_sizes[pair],
+               top_b_sizes[pair], top_pair_hits[pair]);
     if (top_violations > 0)
       $display("[%0d] case 1: B applied after a grant with the eligible cycle from tick + %0d to tick + %0d, that grant at TIME tick + %0d to tick + %0d",
                now(), top_hit_delta_low, top_hit_delta_high, top_first_low, top_first_high);
@@ -2177,10 +2182,227 @@ class frb_cc_tb_runs extends frb_cc_tb_mutant;
     end
   endtask
 
+  // ------------------------------------------------------------------
+  // cc_doorbell_runs_window
+  // ------------------------------------------------------------------
+
+  localparam longint WINDOW_V = 64'hFFFF_E000;
+  localparam longint WINDOW_SMALL = 'h100;
+  localparam longint WINDOW_TAILS[3] = '{'h2600, 'h2800, 'h29FF};
+  localparam longint WINDOW_REST = 100;
+  localparam longint WINDOW_LATE = 'h4000;
+  localparam int WINDOW_DELTAS[3] = '{1, 4, 8};
+  localparam int WINDOW_A_SIZES[2] = '{1, 500};
+
+  int held_samples;
+  int held_violations;
+  int other_samples;
+  int other_retaken;
+  int other_violations;
+  longint window_lag = 2;
+
+  // A doorbell pass whose run does not fit. V, W, A and B of one flow are
+  // taken one cycle apart away from every tick. V's pass grants, W's pass
+  // takes A and B as its run and A's pass takes B, and neither run fits.
+  // B then overflows, but it would fit after a grant of A's pass, whose
+  // TIME is B's take + 13.
+  task held_run_sample(int f, longint b_bytes);
+    frb_cc_tb_flow fl = score.flow[f];
+    frb_cc_tb_run run = new();
+    int run_flows[3] = '{f, f, f};
+    longint first, drops_seen, expect_unsent;
+    logic [31:0] data, status, unsent;
+    longint drops_before;
+    int log_from;
+    bit bad;
+
+    // Start from a fresh flow whose bucket holds four MSS or more, enough
+    // for a grant in each of the four passes
+    enable(f);
+    fl.frozen = 1;
+    write_expect(REG_IRQ_STATUS, 32'h7, 0, "clear IRQ_STATUS");
+    read_value(REG_CNT_DOORBELL_DROPS, data);
+    drops_before = longint'(data);
+    cycles(int'(4 * SPLIT_MSS * TOKEN_ONE / SPLIT_RATE) + 20);
+
+    // Take V, W, A and B
+    run.start = 0;
+    add_doorbell(run, 0, WINDOW_V, 0);
+    add_doorbell(run, 0, WINDOW_SMALL, 1);
+    add_doorbell(run, 0, WINDOW_SMALL, 1);
+    add_doorbell(run, 0, b_bytes, 1);
+    run.name = $sformatf("V W A B %0h", b_bytes);
+    first = quiet_start(now() + 10, 120);
+    log_from = score.grant_log_time.size();
+    perform_run(run, run_flows, first);
+    expect_true(run.taken[0] == first && run.taken[3] == first + 3, $sformatf(
+                "held run: %s taken from %0d to %0d, planned %0d to %0d", run.name, run.taken[0],
+                run.taken[3], first, first + 3));
+
+    // Stop the flow and read what it kept
+    wait_until(first + 100);
+    disable_flow(f);
+    wait_not_busy(f, 2000);
+    read_value(REG_CNT_DOORBELL_DROPS, data);
+    drops_seen = longint'(data) - drops_before;
+    read_value(REG_IRQ_STATUS, status);
+    read_state(f, 0, REG_STATE_UNSENT, unsent);
+    collect_grants(f, log_from);
+
+    // Judge B, which must overflow
+    expect_unsent = WINDOW_V + 2 * WINDOW_SMALL - longint'(SPLIT_MSS) * seen_time.size();
+    foreach (seen_time[i])
+      expect_true(seen_length[i] == SPLIT_MSS, $sformatf("held run: %s grant %0d has LENGTH %0d, expected %0d",
+                                                        run.name, i, seen_length[i], SPLIT_MSS));
+    expect_true(run.taken_fate[3] == 2, $sformatf("held run: %s, scoreboard gave B fate %0d", run.name,
+                                                  run.taken_fate[3]));
+    bad = longint'(unsent) != expect_unsent || drops_seen != 1 || status[0] != 1'b1;
+    expect_true(!bad, $sformatf(
+                "held run: %s, grants%s (LENGTH@TIME from V), so B must be dropped, but STATE_UNSENT reads %0h (expected %0h), %0d drops, IRQ_STATUS %0h",
+                run.name, times_text(run.taken[0]), unsent, expect_unsent, drops_seen, status));
+    held_samples++;
+    if (bad) held_violations++;
+    $display("[%0d] held run: %s, grants%s, STATE_UNSENT %0h, %0d drops%s", now(), run.name,
+             times_text(run.taken[0]), unsent, drops_seen, text_if(bad, ", violation"));
+  endtask
+
+  // A refresh pass that takes no doorbell. Flow f owes its bucket until
+  // tick + delta with WINDOW_REST bytes unsent. Flow g near its top takes
+  // G0, G1 and G2 and flow f takes A, one cycle apart from f's tick - 4.
+  // G1's run does not fit, so g's doorbells head the queue past f's
+  // refresh pass, while A waits behind them. A's take + 8 is the refresh
+  // pass's TIME, so the rest of f and A go out in one grant.
+  task behind_other_sample(int f, int g, int delta, longint a_bytes, output bit placed);
+    frb_cc_tb_flow fl = score.flow[f];
+    frb_cc_tb_run run = new();
+    int run_flows[3] = '{g, f, f};
+    longint debt = longint'(SPLIT_MSS - SPLIT_BURST) * TOKEN_ONE;
+    longint owed = (debt + SPLIT_RATE - 1) / SPLIT_RATE;
+    longint tau, g0, eligible, z_taken, a_taken;
+    int log_from;
+    bit bad;
+    placed = 0;
+
+    // Start from fresh flows, f with a full bucket
+    enable(f);
+    enable(g);
+    fl.frozen = 1;
+    score.flow[g].frozen = 1;
+    cycles(20);
+
+    // Grant an MSS of f at once and owe the bucket until tau + delta
+    tau = score.next_tick(f, now() + owed + 100);
+    log_from = score.grant_log_time.size();
+    doorbell(f, SPLIT_MSS + WINDOW_REST, tau + delta - owed - window_lag);
+    next_grant(f, g0);
+    z_taken = score.door_log_cycle[$];
+    window_lag = g0 - z_taken;
+    eligible = g0 + owed;
+    if (eligible != tau + delta) begin
+      $display("[%0d] behind another flow: eligible in cycle %0d, tick %0d, planned tick + %0d, sample taken again",
+               now(), eligible, tau, delta);
+      other_retaken++;
+      disable_flow(f);
+      disable_flow(g);
+      wait_not_busy(f, 2000);
+      wait_not_busy(g, 2000);
+      return;
+    end
+    placed = 1;
+
+    // Take G0, G1, G2 and A before the tick
+    run.start = 0;
+    add_doorbell(run, 0, WINDOW_V, 0);
+    add_doorbell(run, 0, WINDOW_SMALL, 1);
+    add_doorbell(run, 0, WINDOW_LATE, 1);
+    add_doorbell(run, 1, a_bytes, 1);
+    run.name = $sformatf("G0 G1 G2 A %0d, eligible at tick + %0d", a_bytes, delta);
+    perform_run(run, run_flows, tau - 4);
+    a_taken = run.taken[3];
+    expect_true(run.taken[0] == tau - 4 && a_taken == tau - 1, $sformatf(
+                "behind another flow: %s taken from %0d to %0d, planned %0d to %0d", run.name, run.taken[0],
+                a_taken, tau - 4, tau - 1));
+
+    // Stop both flows once A is granted
+    wait_until(tau + 80);
+    disable_flow(f);
+    disable_flow(g);
+    wait_not_busy(f, 2000);
+    wait_not_busy(g, 2000);
+    collect_grants(f, log_from);
+
+    // Judge f's grants: every one after the first has A's take + 8 as its
+    // TIME or later, so A is in it
+    bad = seen_time.size() != 2;
+    if (!bad) bad = seen_length[1] != WINDOW_REST + a_bytes || seen_time[1] < a_taken + DB_WINDOW;
+    expect_true(!bad, $sformatf(
+                "behind another flow: %s, grants%s (LENGTH@TIME from f's tick), expected %0d@%0d and then one of %0d at tick + %0d or later",
+                run.name, times_text(tau), SPLIT_MSS, g0 - tau, WINDOW_REST + a_bytes,
+                a_taken + DB_WINDOW - tau));
+    other_samples++;
+    if (bad) other_violations++;
+    $display("[%0d] behind another flow: %s, A at tick - %0d, grants%s%s", now(), run.name, tau - a_taken,
+             times_text(tau), text_if(bad, ", violation"));
+  endtask
+
+  task test_runs_window();
+    int top_flow = 17;
+    int held_flow = 20;
+    int other_f = 30;
+    int other_g = 31;
+    int top_planned = 0;
+    int other_planned = 0;
+    bit unplaced = 0;
+    score.log_grants = 1;
+    set_param(REG_PERIOD, 10);
+    set_param(REG_RATE_MIN, 1);
+
+    // Case 1 of cc_doorbell_runs_split: a refresh pass that takes the head
+    top_case(top_flow, top_planned, unplaced);
+
+    // A doorbell pass whose run does not fit
+    $display("[%0d] held run: V W A B of flow %0d near the top, MSS %0d", now(), held_flow, SPLIT_MSS);
+    configure(held_flow, 1, 1, SPLIT_MSS, SPLIT_RATE);
+    foreach (WINDOW_TAILS[i]) held_run_sample(held_flow, WINDOW_TAILS[i]);
+
+    // A refresh pass behind another flow's doorbells
+    $display("[%0d] behind another flow: A of flow %0d behind G0 G1 G2 of flow %0d", now(), other_f, other_g);
+    set_param(REG_BURST, SPLIT_BURST);
+    configure(other_f, 1, 1, SPLIT_MSS, SPLIT_RATE);
+    configure(other_g, 1, 1, SPLIT_MSS, SPLIT_RATE);
+    foreach (WINDOW_DELTAS[d])
+      foreach (WINDOW_A_SIZES[k]) begin
+        bit placed = 0;
+        other_planned++;
+        for (int attempt = 0; attempt < 2 && !placed; attempt++)
+          behind_other_sample(other_f, other_g, WINDOW_DELTAS[d], WINDOW_A_SIZES[k], placed);
+        if (!placed) unplaced = 1;
+      end
+    set_param(REG_BURST, BURST_RESET);
+
+    // Print the figures of each part
+    $display("[%0d] refresh pass with the head: %0d samples (%0d retaken), %0d violations", now(), top_samples,
+             top_misplaced, top_violations);
+    $display("[%0d] doorbell pass with a run that does not fit: %0d samples, %0d violations", now(),
+             held_samples, held_violations);
+    $display("[%0d] refresh pass behind another flow: %0d samples (%0d retaken), %0d violations", now(),
+             other_samples, other_retaken, other_violations);
+    score.log_grants = 0;
+    final_check();
+
+    // Fail a plan that did not run
+    expect_true(!unplaced && top_samples == top_planned && other_samples == other_planned, $sformatf(
+                "%0d of %0d samples with the head and %0d of %0d behind another flow placed", top_samples,
+                top_planned, other_samples, other_planned));
+    expect_true(held_samples == $size(WINDOW_TAILS), $sformatf("%0d of %0d held runs", held_samples,
+                                                              $size(WINDOW_TAILS)));
+  endtask
+
   task run(string name);
     case (name)
       "cc_doorbell_runs_overflow", "cc_doorbell_runs_mixed", "cc_doorbell_runs_random",
-          "cc_doorbell_runs_busy", "cc_doorbell_runs_order", "cc_doorbell_runs_split": begin
+          "cc_doorbell_runs_busy", "cc_doorbell_runs_order", "cc_doorbell_runs_split",
+          "cc_doorbell_runs_window": begin
         test_name = name;
         start_up();
         $display("[%0d] %s starts", now(), name);
@@ -2189,6 +2411,7 @@ class frb_cc_tb_runs extends frb_cc_tb_mutant;
         else if (name == "cc_doorbell_runs_busy") test_runs_busy();
         else if (name == "cc_doorbell_runs_order") test_runs_order();
         else if (name == "cc_doorbell_runs_split") test_runs_split();
+        else if (name == "cc_doorbell_runs_window") test_runs_window();
         else begin
           min_checks = 2000;
           test_runs_random();
