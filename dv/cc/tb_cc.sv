@@ -64,8 +64,9 @@ module tb_cc;
   `include "frb_cc_tb_runs.svh"
   `include "frb_cc_tb_window.svh"
   `include "frb_cc_tb_interleaved.svh"
+  `include "frb_cc_tb_stream.svh"
 
-  frb_cc_tb_interleaved env;
+  frb_cc_tb_stream env;
 
   // Hand every transfer at the ports to the model and the scoreboard, in a
   // fixed order each cycle: doorbell, feedback, APB, grant. The model takes
