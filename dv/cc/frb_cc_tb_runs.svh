@@ -2190,9 +2190,9 @@ class frb_cc_tb_runs extends frb_cc_tb_mutant;
   localparam longint WINDOW_SMALL = 'h100;
   localparam longint WINDOW_TAILS[3] = '{'h2600, 'h2800, 'h29FF};
   localparam longint WINDOW_REST = 100;
-  localparam longint WINDOW_LATE = 'h4000;
   localparam int WINDOW_DELTAS[3] = '{1, 4, 8};
   localparam int WINDOW_A_SIZES[2] = '{1, 500};
+  localparam int WINDOW_READ_LAGS[6] = '{-2, -1, 0, 1, 2, 3};
 
   int held_samples;
   int held_violations;
@@ -2267,27 +2267,29 @@ class frb_cc_tb_runs extends frb_cc_tb_mutant;
   endtask
 
   // A refresh pass that takes no doorbell. Flow f owes its bucket until
-  // tick + delta with WINDOW_REST bytes unsent. Flow g near its top takes
-  // G0, G1 and G2 and flow f takes A, one cycle apart from f's tick - 4.
-  // G1's run does not fit, so g's doorbells head the queue past f's
-  // refresh pass, while A waits behind them. A's take + 8 is the refresh
-  // pass's TIME, so the rest of f and A go out in one grant.
-  task behind_other_sample(int f, int g, int delta, longint a_bytes, output bit placed);
+  // tick + delta with WINDOW_REST bytes unsent. G of flow g is taken in the
+  // cycle before f's tick and A of f in the tick's cycle, and a read of g's
+  // state is set up near the tick. A read that enters the pipeline in the
+  // first free slot after the tick's path holds g there, so G heads the
+  // queue through f's refresh pass with A behind it. The refresh pass's TIME
+  // is A's take + 8, so every grant of f after the first carries A.
+  task behind_other_sample(int f, int g, int delta, int read_lag, longint a_bytes, output bit placed);
     frb_cc_tb_flow fl = score.flow[f];
     frb_cc_tb_run run = new();
     int run_flows[3] = '{g, f, f};
     longint debt = longint'(SPLIT_MSS - SPLIT_BURST) * TOKEN_ONE;
     longint owed = (debt + SPLIT_RATE - 1) / SPLIT_RATE;
-    longint tau, g0, eligible, z_taken, a_taken;
+    longint tau, g0, eligible, z_taken, a_taken, sum;
     int log_from;
     bit bad;
     placed = 0;
 
-    // Start from fresh flows, f with a full bucket
+    // Start from fresh flows, f with a full bucket, and aim the read at g
     enable(f);
     enable(g);
     fl.frozen = 1;
     score.flow[g].frozen = 1;
+    write_expect(REG_STATE_SELECT, 32'(g), 0, "STATE_SELECT");
     cycles(20);
 
     // Grant an MSS of f at once and owe the bucket until tau + delta
@@ -2310,18 +2312,20 @@ class frb_cc_tb_runs extends frb_cc_tb_mutant;
     end
     placed = 1;
 
-    // Take G0, G1, G2 and A before the tick
+    // Take G and A around the tick, with the read of g
     run.start = 0;
-    add_doorbell(run, 0, WINDOW_V, 0);
-    add_doorbell(run, 0, WINDOW_SMALL, 1);
-    add_doorbell(run, 0, WINDOW_LATE, 1);
+    add_doorbell(run, 0, 100, 0);
     add_doorbell(run, 1, a_bytes, 1);
-    run.name = $sformatf("G0 G1 G2 A %0d, eligible at tick + %0d", a_bytes, delta);
-    perform_run(run, run_flows, tau - 4);
-    a_taken = run.taken[3];
-    expect_true(run.taken[0] == tau - 4 && a_taken == tau - 1, $sformatf(
-                "behind another flow: %s taken from %0d to %0d, planned %0d to %0d", run.name, run.taken[0],
-                a_taken, tau - 4, tau - 1));
+    run.read_set = 1;
+    run.read_addr = REG_STATE_UNSENT;
+    run.action_index = 0;
+    run.action_offset = read_lag;
+    run.name = $sformatf("G A %0d, read set up at G + %0d, eligible at tick + %0d", a_bytes, read_lag, delta);
+    perform_run(run, run_flows, tau - 1);
+    a_taken = run.taken[1];
+    expect_true(run.taken[0] == tau - 1 && a_taken == tau, $sformatf(
+                "behind another flow: %s taken in %0d and %0d, planned %0d and %0d", run.name, run.taken[0],
+                a_taken, tau - 1, tau));
 
     // Stop both flows once A is granted
     wait_until(tau + 80);
@@ -2331,18 +2335,25 @@ class frb_cc_tb_runs extends frb_cc_tb_mutant;
     wait_not_busy(g, 2000);
     collect_grants(f, log_from);
 
-    // Judge f's grants: every one after the first has A's take + 8 as its
-    // TIME or later, so A is in it
-    bad = seen_time.size() != 2;
-    if (!bad) bad = seen_length[1] != WINDOW_REST + a_bytes || seen_time[1] < a_taken + DB_WINDOW;
+    // Judge f's grants after the first. One with A's take + 8 or later as
+    // its TIME carries A, and an earlier one may carry it or not.
+    bad = seen_time.size() < 2;
+    sum = 0;
+    for (int i = 1; i < seen_time.size(); i++) begin
+      longint with_a = min2(SPLIT_MSS, WINDOW_REST + a_bytes - sum);
+      longint without_a = min2(SPLIT_MSS, WINDOW_REST - sum);
+      if (seen_time[i] >= a_taken + DB_WINDOW) bad = bad || (seen_length[i] != with_a);
+      else bad = bad || !(seen_length[i] == with_a || (without_a > 0 && seen_length[i] == without_a));
+      sum += seen_length[i];
+    end
+    bad = bad || (sum != WINDOW_REST + a_bytes);
     expect_true(!bad, $sformatf(
-                "behind another flow: %s, grants%s (LENGTH@TIME from f's tick), expected %0d@%0d and then one of %0d at tick + %0d or later",
-                run.name, times_text(tau), SPLIT_MSS, g0 - tau, WINDOW_REST + a_bytes,
-                a_taken + DB_WINDOW - tau));
+                "behind another flow: %s, grants%s (LENGTH@TIME from f's tick), A taken at tick + %0d must be in every grant from tick + %0d",
+                run.name, times_text(tau), a_taken - tau, a_taken + DB_WINDOW - tau));
     other_samples++;
     if (bad) other_violations++;
-    $display("[%0d] behind another flow: %s, A at tick - %0d, grants%s%s", now(), run.name, tau - a_taken,
-             times_text(tau), text_if(bad, ", violation"));
+    $display("[%0d] behind another flow: %s, read set up at tick + %0d, grants%s%s", now(), run.name,
+             run.read_setup - tau, times_text(tau), text_if(bad, ", violation"));
   endtask
 
   task test_runs_window();
@@ -2366,18 +2377,21 @@ class frb_cc_tb_runs extends frb_cc_tb_mutant;
     foreach (WINDOW_TAILS[i]) held_run_sample(held_flow, WINDOW_TAILS[i]);
 
     // A refresh pass behind another flow's doorbells
-    $display("[%0d] behind another flow: A of flow %0d behind G0 G1 G2 of flow %0d", now(), other_f, other_g);
+    $display("[%0d] behind another flow: A of flow %0d behind G of flow %0d held by a read", now(), other_f,
+             other_g);
     set_param(REG_BURST, SPLIT_BURST);
     configure(other_f, 1, 1, SPLIT_MSS, SPLIT_RATE);
     configure(other_g, 1, 1, SPLIT_MSS, SPLIT_RATE);
     foreach (WINDOW_DELTAS[d])
-      foreach (WINDOW_A_SIZES[k]) begin
-        bit placed = 0;
-        other_planned++;
-        for (int attempt = 0; attempt < 2 && !placed; attempt++)
-          behind_other_sample(other_f, other_g, WINDOW_DELTAS[d], WINDOW_A_SIZES[k], placed);
-        if (!placed) unplaced = 1;
-      end
+      foreach (WINDOW_READ_LAGS[r])
+        foreach (WINDOW_A_SIZES[k]) begin
+          bit placed = 0;
+          other_planned++;
+          for (int attempt = 0; attempt < 2 && !placed; attempt++)
+            behind_other_sample(other_f, other_g, WINDOW_DELTAS[d], WINDOW_READ_LAGS[r], WINDOW_A_SIZES[k],
+                                placed);
+          if (!placed) unplaced = 1;
+        end
     set_param(REG_BURST, BURST_RESET);
 
     // Print the figures of each part
