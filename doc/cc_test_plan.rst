@@ -144,7 +144,9 @@ simulation. The doorbell checker keeps its own copy of the intake's queue in
 arrival order, and a pop removes the head and every doorbell of the head's
 flow from the copy. The pipeline checker applies the doorbells of each pass
 one by one in arrival order, each against the unsent bytes left by those
-before it, in 64-bit arithmetic.
+before it, in 64-bit arithmetic. The top checker keeps a third copy of the
+queue with each doorbell's take cycle and judges the doorbell window of the
+interface at every grant.
 
 .. list-table::
    :header-rows: 1
@@ -172,8 +174,12 @@ before it, in 64-bit arithmetic.
      - In the pipeline checker, a pass that took no doorbell hands over no
        overflow drop
    * - ``a_grant_settled``
-     - In the pipeline checker, only a settled pass decides a grant (see
-       Known issues)
+     - In the pipeline checker, only a settled pass decides a grant
+   * - ``a_doorbell_window``
+     - In the top checker, no grant of a flow with ``TIME`` s is pushed
+       while a doorbell of the flow taken in cycle s - 8 or earlier was
+       still queued in cycle s. It reads only the intake's handshake, not
+       the pipeline's settled bit
    * - ``a_counter_counts_every_event``
      - In the registers checker, every counter follows the checker's own
        count, which adds the intake's drop and a pass's overflow drops of
@@ -286,7 +292,16 @@ What is tested where
      - ``cc_doorbell_runs_*``
    * - Doorbells of several flows interleaved at the full intake rate, each
        flow's rate and its wait for a grant
-     - ``cc_doorbell_interleaved``
+     - ``cc_doorbell_interleaved``, ``cc_doorbell_credit_share``
+   * - The doorbell window beside a grant decided by a pass that takes the
+       head, one that does not, and a refresh pass behind another flow's
+       doorbell
+     - ``cc_doorbell_window_split``, ``cc_doorbell_runs_window``,
+       ``cc_doorbell_runs_split``, ``a_doorbell_window``
+   * - A flow near 2^32 unsent bytes under a steady stream of doorbells, and
+       the intake queue's corners
+     - ``cc_doorbell_overflow_stream``, ``cc_latency_runs_overflow``,
+       ``cc_doorbell_queue_corners``
    * - Pacing bound
      - Every test with a fixed-rate flow, ``cc_slow_pacing``,
        ``cc_perf_pacing``
@@ -537,6 +552,56 @@ Tests
        placed again when the base grant's ``TIME`` or a doorbell's take
        misses its cycle, and the test fails if a planned case was not run.
        It runs with ``+max_cycles=3000000``
+   * - ``cc_doorbell_runs_window``
+     - First the near-top case of ``cc_doorbell_runs_split``. Then doorbells
+       V, W, A and B of one flow near 2^32 taken one cycle apart away from
+       every tick, with B of 0x2600, 0x2800 and 0x29FF bytes, which must be
+       dropped although it would fit after a grant of an earlier pass; the
+       drop count, ``IRQ_STATUS``, ``STATE_UNSENT`` and each grant's
+       ``LENGTH`` are checked. Last, a flow with K = 1 owes its bucket until
+       1, 4 or 8 cycles after its tick with 100 bytes unsent, and takes A of
+       1 or 500 bytes in the tick's cycle, behind G of another flow taken in
+       the cycle before. A read of the other flow's state is set up from 3
+       cycles before to 2 after the tick, so that in half of the 36 samples
+       it holds G at the queue's head through the refresh pass. Every grant
+       of the flow with a ``TIME`` of A's take plus 8 or later must carry A
+   * - ``cc_doorbell_overflow_stream``
+     - One flow alone, at K = 1 and K = 4, with 3,001 bytes below 2^32
+       unsent, takes a doorbell whenever ``db_tready`` is high for 2,400
+       cycles, of 1,000 bytes and of mixed sizes. The flow must be granted
+       at least once every eight cycles on average and in every 512-cycle
+       block. A replay of the flow's doorbells and grants in every order
+       that the interface allows must match ``CNT_DOORBELL_DROPS`` and
+       ``STATE_UNSENT``, and with mixed sizes some doorbell must fit right
+       after a larger one was dropped
+   * - ``cc_latency_runs_overflow``
+     - One flow alone with unsent bytes at zero and its bucket at
+       ``BURST``, MSS 1,024, K = 1 to 4 in both modes, takes A of 2^32 - 100
+       bytes at every offset from 12 cycles before to 8 after its tick and
+       B of 200 bytes 1 to 4 cycles after A (672 samples), and Z, A, B and
+       C of 64, 2^32 - 200, 100 and 150 bytes one cycle apart away from the
+       tick (24 samples). A's first grant must come within 24 cycles, and
+       the drops and final state must match an order the window allows. It
+       runs with ``+max_cycles=4000000``
+   * - ``cc_doorbell_queue_corners``
+     - Directed cases of the intake queue: a full queue ``f g f f`` with a
+       doorbell offered in the cycle f's head is taken, the heads of two
+       flows taken back to back each with doorbells of its flow behind
+       another flow's, a doorbell of f taken in the cycle f's head is taken
+       (it must be applied in order by a later pass), a disable of f with
+       its doorbells behind another flow's and ``FLOW_STATUS`` polled
+       against the 32-cycle bound, and a reset with doorbells of several
+       flows queued (57 runs). Order, unsent bytes, drops, ``IRQ_STATUS``,
+       ``BUSY`` and the grants are checked
+   * - ``cc_doorbell_credit_share``
+     - A probe. Sixteen fixed-rate flows with MSS 64 keep a backlog while
+       ``gr_tready`` is high one cycle in four, and flow 7 takes a 64-byte
+       doorbell every five to seven cycles between the others' doorbells,
+       for 20,000 cycles. The test requires round-robin order, that is no
+       other flow granted twice between two grants of a flow that stays
+       ready, and prints each flow's grants, gaps and shares, then repeats
+       with ``gr_tready`` always high. It fails and is listed (see Known
+       issues)
    * - ``cc_doorbell_runs_random_1`` and ``_2``
      - Two rounds each. A round draws the global parameters with
        ``RATE_MIN`` from 1 to 16, 4 to 8 flows with any K, MSS, mode and
@@ -869,6 +934,12 @@ checker of ``rtl/cc/chk``.
        cycle
      - ``cc_doorbell_runs_overflow``, ``cc_doorbell_runs_split``,
        ``cc_doorbell_runs_random_*``
+   * - ``c_doorbell_window_young``
+     - A grant is pushed while a doorbell of its flow taken fewer than 8
+       cycles before the grant's ``TIME`` is still queued, which the window
+       allows
+     - ``cc_doorbell_interleaved``, ``cc_doorbell_runs_window``,
+       ``cc_random_*``
    * - ``c_disable_with_grants_queued``
      - A flow is disabled while grants of it wait in the grant FIFO
      - ``cc_disable_queued``, ``cc_random_*``
@@ -987,10 +1058,18 @@ Known issues
   its own few flows. It does not judge it on a path whose ``BURST`` holds
   less than 24 cycles of Rc, because waits that the grant latency allows
   then lose tokens at the cap. The share of such paths is printed.
-* No assertion inside the engine ties a grant to the doorbells of its flow
-  left in the queue.
-  ``a_grant_settled`` compares a grant with the settled bit that the
+* ``cc_doorbell_credit_share`` fails in both simulators and is listed in
+  ``dv/known_failures.txt``. A flow with a doorbell queued gets no grant
+  attempt from the scheduler and is granted only from its doorbell passes,
+  outside the round-robin order. With ``gr_tready`` high one cycle in four
+  flow 7 was granted 243 times in 20,000 cycles in Verilator and 268 times
+  in the simulator, against 300 to 343 for each of the other fifteen flows,
+  with gaps of up to 324 cycles and up to 8 grants of one other flow between
+  two of its own. With ``gr_tready``
+  always high it took 2.2 times the others' mean. The interface gives no
+  bound for a flow's share under backpressure, so no figure is missed, but
+  the order is not round robin.
+* ``a_grant_settled`` compares a grant with the settled bit that the
   pipeline itself uses, so it cannot fail against the RTL's own condition.
-  The window rule of *Fribourg-LLC congestion-control engine interface*,
-  section Meeting requests, is checked at the ports by
-  ``cc_doorbell_window_split``, ``cc_doorbell_runs_split`` and the model.
+  ``a_doorbell_window`` and the tests named in What is tested where check
+  the window independently.
