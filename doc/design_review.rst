@@ -880,19 +880,21 @@ latency and grant-show budgets. The findings are G1 to G6.
        unsent bytes already reduced by that grant and is taken, where the
        window's order would drop it as an overflow.
      - low
-     - None. Doorbell passes already granted a whole MSS in the same way,
-       and the change extends it to the refresh pass. Listed in the README's
-       known issues.
-     - Not covered. No test reaches unsent counts near 2^32 under traffic.
+     - Fixed by the change in section Doorbell window: an unsettled pass
+       decides no grant, and every pass that takes the head applies or drops
+       every doorbell of its flow in order.
+     - ``cc_doorbell_window_split`` and ``cc_doorbell_runs_split``: near
+       2^32 the later doorbell must be dropped before any grant.
    * - G3
      - A doorbell of another flow waiting behind the head makes the refresh
        pass unsettled, although only doorbells of the pass's own flow matter
        to its grant.
      - low
-     - None. It costs latency only when other flows' doorbells are queued,
-       which the latency figure excludes. Listed in the README's known
-       issues.
-     - Not covered.
+     - Fixed by the change in section Doorbell window: a refresh pass that
+       takes no doorbell is settled when no doorbell of its own flow is
+       queued.
+     - ``cc_doorbell_runs_window``: a refresh pass with another flow's
+       doorbell at the queue's head.
    * - G4
      - After the refresh pass takes a doorbell that was held, the held flag
        stays set for a cycle, so the next head gives up its turn to a grant
@@ -954,8 +956,9 @@ beside the tick and beside an age refresh. The findings are W1 to W4.
      - high
      - The pass adds the low 32 bits of the run's sum to the unsent bytes
        and applies the run only when neither the carry nor the sum's top
-       bits are set. The pipeline checker's ``a_absorb_when_fits`` asserts
-       with wide arithmetic that a run is applied exactly when it fits.
+       bits are set. The change in section Doorbell window replaced the
+       run's sum by in-order application, which the pipeline checker's
+       ``a_apply_in_order`` checks with wide arithmetic.
      - ``cc_doorbell_runs_overflow``: runs whose sum with the backlog wraps
        34 bits must drop every doorbell. It fails on the 34-bit form.
    * - W2
@@ -966,12 +969,10 @@ beside the tick and beside an age refresh. The findings are W1 to W4.
        applied, so that doorbell's overflow check and a ``STATE_UNSENT``
        read in flight can differ from the window's order.
      - low
-     - None. It is the case of row G2, now reached only near 2^32 unsent
-       bytes or with another flow's doorbell between. Listed in the
-       README's known issues.
-     - ``cc_doorbell_runs_split``, listed as a known failure: near 2^32 a
-       later doorbell is taken where it must be dropped, and a read shows a
-       grant without a doorbell that its window requires.
+     - Fixed by the change in section Doorbell window.
+     - ``cc_doorbell_runs_split`` and ``cc_doorbell_window_split``: near
+       2^32 a later doorbell must be dropped, and no read may show a grant
+       without a doorbell that its window requires.
    * - W3
      - A doorbell taken while a pass of its own flow is in the pipeline,
        14 to 8 cycles before the flow's tick, can enter only after that
@@ -996,4 +997,134 @@ beside the tick and beside an age refresh. The findings are W1 to W4.
        sections Doorbell intake and Doorbell window).
      - ``cc_latency_runs``: runs of 2 to 8 and of 64 doorbells at every
        offset from the tick, worst first grant 22 cycles. Cover point
-       ``c_run_settles``.
+       ``c_run_popped``.
+
+Doorbell window
+---------------
+
+A doorbell pass or a tick's refresh pass that left a later doorbell of its
+flow in the queue, because the run would overflow or another flow's doorbell
+lay between, could still decide a grant of a whole MSS. That grant's
+``TIME`` could be 8 or more cycles after the later doorbell was taken, so
+the doorbell was applied after the grant. Near 2^32 unsent bytes its
+overflow check then saw the unsent bytes less the grant, and a
+``STATE_UNSENT`` read between the two showed the grant without it. The
+first plan of the repair removed the whole-MSS exception, took as the head's
+run every doorbell of its flow wherever it sat in the queue, and settled a
+refresh pass that takes no doorbell only when its flow had none queued. That
+plan was given, with the requirements and the engine's interface and
+architecture, to a reviewer who had no part in it and did not read the RTL.
+The reviewer worked the settled rule for every kind of pass, the queue's
+removal against pops, pushes, a full queue, reset and disables, the order
+and counting of drops, progress near 2^32 and under backpressure, the
+latency figures and the documents, partly with a cycle model of one flow
+built from the documents. The findings are N1 to N10. N1 to N3 led to the
+design that was built: the pass that takes the head applies or drops every
+doorbell of its flow in arrival order and is always settled.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 27 25
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - N1
+     - One flow 3,001 bytes below 2^32 takes a 1,000-byte doorbell whenever
+       ``db_tready`` is high. Every pass finds a run that does not fit,
+       applies only its head and decides no grant, so the flow is not
+       granted while the stream lasts.
+     - high
+     - The pass applies the head and then each doorbell of the run in
+       arrival order against the room left below 2^32 - 1, drops one that
+       does not fit, and is settled. The head and its run leave the queue
+       together (*Fribourg-LLC congestion-control engine architecture*,
+       section Doorbell window).
+     - ``cc_doorbell_overflow_stream``: one grant every 7.07 to 7.38 cycles
+       at K = 1 and 4, and drops and unsent bytes that match an in-order
+       history. It failed on the design before the repair.
+   * - N2
+     - A of 2^32 - 100 bytes and B of 200 bytes of one flow taken 7 and 6
+       cycles before its tick. The refresh pass applies A alone and decides
+       no grant, and A's first grant comes from B's pass, 29 cycles after A
+       at K = 4.
+     - medium
+     - As N1.
+     - ``cc_latency_runs_overflow``: A at every offset from 12 cycles before
+       to 8 after the tick, K = 1 to 4 in both modes, worst first grant 22
+       cycles.
+   * - N3
+     - A flow near its top takes 5 to 8 doorbells that each overflow and is
+       disabled. Each doorbell gets a pass of its own, and ``BUSY`` stays up
+       past its 32-cycle bound.
+     - medium
+     - As N1. One pass handles every queued doorbell of the flow.
+     - ``cc_doorbell_runs_split``, third case: no ``FLOW_STATUS`` read
+       shows ``BUSY`` past the bound, where 14 of 60 did before.
+   * - N4
+     - The plan stated the latency target's condition in its own words,
+       under which a doorbell behind another flow's doorbells would count.
+     - medium
+     - The architecture's Budgets row gives the condition of the
+       interface's section Performance word for word.
+     - Documents only.
+   * - N5
+     - A flow whose doorbells stay queued gets no grant attempt and is
+       granted only from doorbell passes that find a grant credit. With
+       ``gr_tready`` high one cycle in four, such a flow was granted 7 times
+       in 20,000 cycles (61 before the repair).
+     - medium
+     - A doorbell pass that enters without a credit keeps the doorbells'
+       turn, so the next credit goes to a doorbell pass. The flow then got
+       243 grants in Verilator and 268 in the simulator, against 300 to 343
+       for each of fifteen others. The order
+       is still not round robin, which is listed in the README's known
+       issues.
+     - ``cc_doorbell_credit_share``, listed as a known failure because it
+       requires round-robin order.
+   * - N6
+     - The plan's argument leaned on the tick's ownership of a flow where
+       only the interlock protects it, and on pending flags that end at the
+       pop where the entry leaves later.
+     - low
+     - In the built design the head and its run leave at the pop, so
+       there are no marked entries. The top checker's
+       ``a_doorbell_window`` judges every grant against its own copy of the
+       queue with take cycles.
+     - ``a_doorbell_window`` in every test of the engine. Deliberate test
+       bugs 106 and 107 (refresh pass always settled, settled bit ignored)
+       are killed by it and by ``cc_doorbell_runs_window``.
+   * - N7
+     - The queue's corners were untested: a full queue losing entries while
+       one is appended, heads of two flows back to back, a push in the pop
+       cycle, a disable behind another flow's doorbell and a reset with
+       doorbells queued.
+     - low
+     - Tests added.
+     - ``cc_doorbell_queue_corners``, 57 runs.
+   * - N8
+     - The run's fit check in S1 drove the removal from the queue, a new
+       long path at a layout estimate of +5.2 ps.
+     - low
+     - In the built design nothing returns from S1 to the queue, and the
+       chain of subtractions is split over S1 and S2.
+     - ``make synth-cc``: layout estimate +14.4 ps, 5,743 flops.
+   * - N9
+     - The plan named no test, assertion, cover point or deliberate test
+       bug.
+     - medium
+     - Seven tests, ``a_doorbell_window``, the in-order assertions of the
+       pipeline checker, seven cover points and deliberate test bugs 103 to
+       111 were added.
+     - ``make test``, ``make coverage`` and ``make mutants``.
+   * - N10
+     - Sections Doorbell intake, Stages, Doorbell window, Ticks, Registers
+       and Budgets of the architecture, and the test plan's checker and
+       cover-point lists, described the run behind the head and the
+       whole-MSS exception.
+     - medium
+     - Rewritten for the built design.
+     - Documents only.
+
