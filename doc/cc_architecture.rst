@@ -180,7 +180,12 @@ register access, and then doorbells and grant attempts in turn. The
 doorbell at the queue's head also enters in a tick's refresh slot when it is
 of the tick's flow. A doorbell
 whose flow was held in the last cycle gives up its turn, so the attempt's
-ready signal comes from flops. An event of a flow that is in the pipeline or
+ready signal comes from flops. Attempts are issued only with a grant credit,
+while a doorbell enters without one, so a doorbell that enters without a
+credit keeps the turn and the next credit goes to a doorbell pass. A flow
+whose doorbells stay queued gets no attempt and is granted from its doorbell
+passes, so without this it would rarely find a credit while the grant FIFO
+is nearly full. An event of a flow that is in the pipeline or
 locked for its tick waits. The interlock is a 64-bit mask of active flows,
 set in the cycle after an event is taken and cleared when its pass writes
 back.
