@@ -125,7 +125,7 @@ module tb_cc_regs_header;
       .regs_sched_disable_flow (regs_sched_disable_flow),
       .doorbell_regs_taken     (events[EVENT_DOORBELL]),
       .doorbell_regs_drop      (events[EVENT_DOORBELL_DROP]),
-      .pipe_regs_overflow_drop (events[EVENT_OVERFLOW_DROP]),
+      .pipe_regs_overflow_drops(DB_DROPS_W'(events[EVENT_OVERFLOW_DROP])),
       .feedback_regs_cnp       (events[EVENT_CNP]),
       .feedback_regs_loss      (events[EVENT_LOSS]),
       .feedback_regs_timeout   (events[EVENT_TIMEOUT]),
