@@ -13,9 +13,10 @@ multipath congestion-control and pacing engine (section Congestion-control
 engine). They share only the generic FIFO, RAM wrappers and arbiter with the
 cache and with each other.
 
-This is release 1.2.2. It contains the three blocks with every feature
-below. Section Release 1.2.2 says what changed since release 1.2.1 and how it
-was checked, section Release 1.2.1 what changed since release 1.2, section
+This is release 1.2.3. It contains the three blocks with every feature
+below. Section Release 1.2.3 says what changed since release 1.2.2 and how it
+was checked, section Release 1.2.2 what changed since release 1.2.1, section
+Release 1.2.1 what changed since release 1.2, section
 Release 1.2 how the congestion-control engine was signed off, section Release
 1.1 how the reduction engine was and section Release 1.0 how the cache was,
 and each says which checks were not run or did not pass. The RTL of the
@@ -90,6 +91,66 @@ when any of them fails.
 
 The tools behind each step and their versions are described in
 `tools/README.rst`.
+
+## Release 1.2.3
+
+Release 1.2.3 repairs the congestion-control engine's doorbell window. It
+adds no feature.
+
+* No pass decides a grant of a flow while a doorbell of the flow that the
+  window requires is still queued. The pass that takes the intake's head
+  takes every doorbell of its flow with it, wherever it sits in the queue,
+  and applies or drops each in arrival order against the room below
+  2^32 - 1, so it always settles its flow. A tick's refresh pass that takes
+  no doorbell decides a grant only when its flow has none queued
+  (*Fribourg-LLC congestion-control engine architecture*, section Doorbell
+  window). Near 2^32 unsent bytes a doorbell is now dropped where the
+  window's order drops it, and no `STATE_UNSENT` read shows a grant without
+  a doorbell that its window requires (`cc_doorbell_window_split`, which
+  failed in 74 of 432 and 36 of 216 cases before the repair).
+  `cc_doorbell_runs_split` passes and has left the known failures. The top
+  checker's new `a_doorbell_window` judges every grant against its own copy
+  of the intake's queue.
+* A flow near 2^32 unsent bytes under a steady stream of doorbells is
+  granted once every 7.07 to 7.38 cycles (`cc_doorbell_overflow_stream`),
+  the first grant of a doorbell near 2^32 comes within 22 cycles at every
+  offset from its tick (`cc_latency_runs_overflow`), and `BUSY` falls within
+  its bound after a disable behind doorbells that each overflow. Both new
+  tests failed before the repair.
+* A doorbell pass that enters without a grant credit keeps the doorbells'
+  turn, so a flow whose doorbells stay queued still finds credits while the
+  grant FIFO is nearly full. See Known issues for the figures.
+* The latency figures are unchanged: 22 cycles for the first doorbell of a
+  run at every offset, and 28 and 29 cycles at K = 4 for a doorbell behind a
+  pass of its own flow (`cc_latency_behind_pass`, listed). Flows whose
+  doorbells are interleaved at the full intake rate keep their rates
+  (`cc_doorbell_interleaved`).
+* A review of the repair's first plan found that a pass whose run did not
+  fit below 2^32 would leave such a flow without grants. The design that was
+  built applies the run in order instead (*Fribourg-LLC design review*,
+  section Doorbell window, rows N1 to N10).
+
+Each check below was run on the RTL of this release, and the
+continuous-integration run was made on a fresh clone with an empty HOME. The
+commit after it changes only this README.
+
+| Check | Make target | Result |
+|---|---|---|
+| Continuous integration, empty HOME | `.ci/run` | passes: lint, elab, 109 test bugs (105 killed, 4 waived), 19 formal checks, coverage of the three blocks and 308 tests in both simulators (610 of 616 runs pass, `top_fill_bandwidth`, `cc_latency_behind_pass` and `cc_doorbell_credit_share` fail as listed), in 24 min on 8 cores |
+| Synthesis of the congestion-control engine, flop limit and timing estimate | `make synth-cc` | passes: 5,743 flops, layout estimate +14.4 ps |
+| Netlist tests of the engine and known outputs from an unknown start | `make gls-cc` | passes, 44 of 44 tests |
+| Layout of the whole engine, both corners, routing and DRC | `make pnr-cc` | passes, at the first attempt |
+| Equivalence of the routed engine with its RTL | `make pnr-cc` | proved |
+
+These checks were not run or did not pass:
+
+* `cc_latency_behind_pass` and `cc_doorbell_credit_share` fail, as listed in
+  `dv/known_failures.txt`, and are not in the engine's netlist test list.
+* The cache's and the reduction engine's synthesis, netlist tests and
+  layouts were not run again, because their RTL did not change.
+* The protocol models (`make model`) were not run again. They do not model
+  the congestion-control engine.
+* The routed netlists have not been simulated.
 
 ## Release 1.2.2
 
@@ -503,12 +564,12 @@ model, because it keeps no coherence or link protocol.
 | Grant latency, two doorbells of one flow 1 to 4 cycles apart beside its tick | at most 24 cycles | 22 cycles at K = 4 (`cc_latency_pair`) | `make test` |
 | Grant latency, first doorbell of runs of 2 to 8 and of 64 doorbells of one flow 1 to 8 cycles apart, from 12 cycles before to 8 after its tick, and beside a disabled flow's age refresh | at most 24 cycles | 22 cycles at K = 4 over 8,064 runs, 10 beside the age refresh (`cc_latency_runs`) | `make test` |
 | Grant latency, a doorbell taken while a pass of its own flow is in the pipeline, 16 to 6 cycles before its tick | at most 24 cycles | 28 cycles behind a doorbell and 29 behind a register read, at K = 4 (`cc_latency_behind_pass`, fails) | `make test` |
-| Flops outside macros | under 6,000 | 5,631 | `make synth-cc` |
-| Worst setup slack at 400 MHz, slow corner, synthesis layout estimate | not negative | +5.2 ps | `make synth-cc` |
-| Line and branch coverage of `rtl/cc/` | at least 90% | 100% of 343 lines (3 waived), 99.7% of 360 branches (the byte counter's saturation is not reached) | `make coverage` |
-| Cover points of the engine's test plan | every one hit | 43 of 43 hit | `make coverage` |
+| Flops outside macros | under 6,000 | 5,743 | `make synth-cc` |
+| Worst setup slack at 400 MHz, slow corner, synthesis layout estimate | not negative | +14.4 ps | `make synth-cc` |
+| Line and branch coverage of `rtl/cc/` | at least 90% | 100% of 336 lines (3 waived), 99.7% of 346 branches (the byte counter's saturation is not reached) | `make coverage` |
+| Cover points of the engine's test plan | every one hit | 47 of 47 hit | `make coverage` |
 | Formal proofs of the engine at small sizes | every one proved, none bounded or undecided | 5 of 5 proved by k-induction: `cc_tick`, `cc_grant_legal`, `cc_progress`, `cc_ready`, `cc_interlock` | `make formal` |
-| Deliberate test bugs of the engine | every one killed, at most two waived | 28 of 30 killed, 2 survived and waived (rows 73 and 80, reasons in `dv/mutants/waivers.txt`) | `make mutants` |
+| Deliberate test bugs of the engine | every one killed, at most two waived | 37 of 39 killed, 2 survived and waived (rows 73 and 80, reasons in `dv/mutants/waivers.txt`) | `make mutants` |
 
 ### Layout of the congestion-control engine
 
@@ -524,23 +585,23 @@ gives the reason, while its paths to `db_tready` and `fb_tready` are timed.
 You can run the steps alone with `make pnr-cc-synth`, `make pnr-cc-flow`,
 `make pnr-cc-check` and `make pnr-cc-eq`. `make gls-cc` runs every test of
 `dv/cc/tests.txt` but the listed failures `cc_latency_behind_pass` and
-`cc_doorbell_runs_split` on the synthesized netlist.
+`cc_doorbell_credit_share` on the synthesized netlist.
 
 | Measure | Limit or target | Result | Make target |
 |---|---|---|---|
-| Core area | none set | 16,344 µm² (128.0 x 127.7 µm) | `make pnr-cc` |
-| Utilization of the core by cells and macros | none set | 52.0% (5,462 µm² of cells, 3,043 µm² of macros) | `make pnr-cc` |
-| Standard cells, without fill, tap and end cells | none set | 39,216, of which 847 are hold buffers | `make pnr-cc` |
+| Core area | none set | 16,413 µm² (128.3 x 128.0 µm) | `make pnr-cc` |
+| Utilization of the core by cells and macros | none set | 52.1% (5,511 µm² of cells, 3,043 µm² of macros) | `make pnr-cc` |
+| Standard cells, without fill, tap and end cells | none set | 39,667, with 894 hold buffers inserted by the router's two hold repairs | `make pnr-cc` |
 | Macros | none set | 13 `fakeregfile_64x64` | `make pnr-cc` |
-| Setup slack, slow corner (WC), worst and total | not negative | +165.9 ps, 0 ps | `make pnr-cc` |
-| Hold slack, slow corner (WC), worst and total | not negative | +65.7 ps, 0 ps | `make pnr-cc` |
-| Setup slack, fast corner (BC), worst and total | not negative | +343.7 ps, 0 ps | `make pnr-cc` |
-| Hold slack, fast corner (BC), worst and total | not negative | +15.3 ps, 0 ps | `make pnr-cc` |
+| Setup slack, slow corner (WC), worst and total | not negative | +180.4 ps, 0 ps | `make pnr-cc` |
+| Hold slack, slow corner (WC), worst and total | not negative | +66.5 ps, 0 ps | `make pnr-cc` |
+| Setup slack, fast corner (BC), worst and total | not negative | +360.1 ps, 0 ps | `make pnr-cc` |
+| Hold slack, fast corner (BC), worst and total | not negative | +23.1 ps, 0 ps | `make pnr-cc` |
 | Router DRC violations | none | 0 | `make pnr-cc` |
-| Unrouted nets | none | 0 of 42,761 signal nets | `make pnr-cc` |
+| Unrouted nets | none | 0 of 43,192 signal nets | `make pnr-cc` |
 | Equivalence of the routed netlist with the RTL | proved | proved | `make pnr-cc` |
 | Run time of the flow, 3 cores of a shared 8-core machine | none set | 64 s | `make pnr-cc` |
-| Netlist tests passing, and unknown control outputs in and after reset | every one, none | 37 of 37, none (35,734 cells) | `make gls-cc` |
+| Netlist tests passing, and unknown control outputs in and after reset | every one, none | 44 of 44, none (36,133 cells) | `make gls-cc` |
 
 ## Known issues
 
@@ -572,14 +633,13 @@ You can run the steps alone with `make pnr-cc-synth`, `make pnr-cc-flow`,
 - Reduction engine: the rule that an enable clears `CLEAN` of the overlapping jobs cannot be seen at the ports, because a job can be enabled only while it is clean, and the CLEAR that made it clean has already cleared the overlapping jobs.
 - Reduction engine: the slot protocol model leaves out the CLEAR walk, enable and disable, malformed packets, N = 1 and other slots, and the accumulator model leaves out the packet buffer, the lane arithmetic, slots beyond 0 to 2 and version 1 of slots 1 and 2 (a model with slots 0 to 3 passed in 354 s, over the five-minute limit) (*Fribourg-LLC reduction engine protocol models*).
 - Reduction engine: no cover point shows a backlog draining at full rate, which only `reduce_backlog_drain` and `reduce_accum_rate` measure. The count of reads that meet a queued write of their bank in `reduce_accum_random_*` is derived from the op stream, not seen in the design, and its floor of 3 is low.
-- Congestion-control engine: attempts of a flow are held while a doorbell of the flow waits in the intake, which is what bounds the doorbell window, so a flow that gets doorbells often is served by its doorbells' own passes. For one flow alone the specification's grant latency covers this case, and runs of its doorbells meet it (`cc_latency_runs`). When other flows' doorbells lie between its own, the latency figure's condition does not hold and the plan sets no figure. Release 1.2 was seen to leave such a flow 121 cycles without a grant in `cc_smoke`, which was not measured again, and `cc_smoke` counts a flow as ready again only eight cycles after its last doorbell.
-- Congestion-control engine: `cc_doorbell_runs_split` fails. A pass that applies the doorbell at the head of the intake but not a later one of its flow, because their sum would take the unsent bytes past 2^32 - 1 or another flow's doorbell lies between them, is not settled but may still grant a whole MSS, and that grant's `TIME` can be past the later doorbell's window. Near 2^32 unsent bytes the later doorbell is then taken where the specification drops it (69 of 145 samples), and a `STATE_UNSENT` read can show the grant without a doorbell that its window requires (176 of 216 reads beside the tick). `FLOW_STATUS` polled from a disable behind such doorbells showed `BUSY` one cycle past the test's bound in 14 of 60 runs. The grants' lengths and sequences are the same either way.
+- Congestion-control engine: attempts of a flow are held while a doorbell of the flow waits in the intake, which is what bounds the doorbell window, so a flow that gets doorbells often is served by its doorbells' own passes, outside the scheduler's round-robin order. For one flow alone the specification's grant latency covers this case, and runs of its doorbells meet it (`cc_latency_runs`). When other flows' doorbells lie between its own, the latency figure's condition does not hold and the plan sets no figure. `cc_doorbell_credit_share` fails and is listed: with `gr_tready` high one cycle in four, a flow that takes a doorbell every five to seven cycles between fifteen other flows' doorbells was granted 243 times in 20,000 cycles in Verilator and 268 in the simulator, against 300 to 343 for each other flow, with gaps of up to 324 cycles, and with `gr_tready` always high it took 2.2 times the others' mean. The interface sets no share under backpressure, but the order is not round robin. `cc_smoke` counts a flow as ready again only eight cycles after its last doorbell.
 - Congestion-control engine: `cc_latency_behind_pass` fails. A doorbell taken while a pass of its own flow that began 14 or fewer cycles before the flow's tick is still in the pipeline can enter only after that pass writes back, when the flow is locked for its tick, and waits for the tick's refresh pass. Its first grant comes K + 24 cycles after it behind an earlier doorbell and K + 25 behind a register read of the flow, 28 and 29 cycles at K = 4 against the specification's 24. Only a bypass from a pass's write-back to the next read of the flow would close the gap. The first doorbell of a run meets the figure at every offset (`cc_latency_runs`).
-- Congestion-control engine: a doorbell or refresh pass counts every doorbell queued behind the head and its run, of any flow, when it judges whether it is settled, so a doorbell of another flow in the queue can delay a grant of the tick's flow to a later pass. The latency figure leaves other flows' traffic out. After the refresh pass takes a doorbell that was held, the next doorbell at the head gives up one turn to a grant attempt.
+- Congestion-control engine: a tick's refresh pass that finds a doorbell of its flow behind another flow's doorbell at the intake's head decides no grant, and the flow's grant waits for the pass that takes that doorbell. The latency figure leaves other flows' traffic out. After the refresh pass takes a doorbell that was held, the next doorbell at the head gives up one turn to a grant attempt.
 - Congestion-control engine: two deliberate test bugs are waived. Row 73 changes the reset value of a flop that is read only after it has been loaded, which was argued by reading, not proved by the equivalence checker. Row 80 delays an enable beside a running tick by one cycle, within the interface's bound, so no test judged by the specification can see it; it is not equivalent.
-- Congestion-control engine: the byte counter's saturation at 2^26 - 1 is not reached by any test (one branch of 360).
+- Congestion-control engine: the byte counter's saturation at 2^26 - 1 is not reached by any test (one branch of 346).
 - Congestion-control engine: the model cannot check that a grant decided four cycles or more before a disable completes actually leaves, nor the round-robin order. It accepts either value of a counter or interrupt bit for 64 cycles after its event, so the rule that an event meeting a clearing write keeps the bit set is only partly checked. The 32-bit time counter's wrap is exercised in the unit testbenches of the tick walker and the scheduler only.
 - Congestion-control engine: the pacing test opens each path's 100,000-cycle window at the path's first grant. With a window at an arbitrary start, the slowest paths (about 13 grants in the window) would read about 97% even when paced exactly.
 - Congestion-control engine: the formal proofs restate the checkers' assertions as immediate assertions in their wrappers, because the proof front end does not read the checkers' concurrent assertions, and the match was checked by reading. The refill arithmetic (`a_refill` and `a_take` of the refill checker) is not proved: its k-induction ran out of time at 400 s with two solvers. `cc_interlock` cuts the flow-state RAMs out, so every read is free except that a row's path count is legal.
-- Congestion-control engine: the synthesis layout estimate leaves +5.2 ps at 400 MHz. Before wide nets are buffered, synthesis reports -156.2 ps, on the path from the APB address input through the register block's access decode to its held flags.
-- Congestion-control engine: `db_tready` and `fb_tready` follow `rst_n` directly so that they are high in cycle 0, which puts a timed path from the reset port to two outputs. Recovery and removal at the engine's flops are not checked, and the routed netlist has not been simulated: the netlist tests run the synthesized netlist without delays. The 50 ps early input delay costs about 850 hold buffers, and the real margins depend on the logic beside the engine. Sign-off relies on the router's DRC count.
+- Congestion-control engine: the synthesis layout estimate leaves +14.4 ps at 400 MHz. Before wide nets are buffered, synthesis reports -128.0 ps, on the path from the APB address input through the register block's access decode to its held flags.
+- Congestion-control engine: `db_tready` and `fb_tready` follow `rst_n` directly so that they are high in cycle 0, which puts a timed path from the reset port to two outputs. Recovery and removal at the engine's flops are not checked, and the routed netlist has not been simulated: the netlist tests run the synthesized netlist without delays. The 50 ps early input delay costs about 900 hold buffers, and the real margins depend on the logic beside the engine. Sign-off relies on the router's DRC count.
