@@ -283,18 +283,15 @@ module frb_cc_pipe_chk
   // against the unsent bytes left by those before it
   always_comb begin
     longint unsent;
+    longint bytes;
     unsent = longint'(unsent_s1);
     drops_expect = '0;
-    if (!(unsent + longint'(bytes_s1) > UNSENT_MAX)) begin
-      unsent = unsent + longint'(bytes_s1);
-    end else begin
-      drops_expect = drops_expect + 1'b1;
-    end
-    for (int k = 1; k < DB_QUEUE_DEPTH; k++) begin
-      if (!(unsent + longint'(run_bytes_s1[k]) > UNSENT_MAX)) begin
-        unsent = unsent + longint'(run_bytes_s1[k]);
-      end else begin
+    for (int k = 0; k < DB_QUEUE_DEPTH; k++) begin
+      bytes = (k == 0) ? longint'(bytes_s1) : longint'(run_bytes_s1[k]);
+      if (unsent + bytes > UNSENT_MAX) begin
         drops_expect = drops_expect + 1'b1;
+      end else begin
+        unsent = unsent + bytes;
       end
     end
     unsent_expect = UNSENT_W'(unsent);
